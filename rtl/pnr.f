@@ -1,0 +1,2 @@
++define+BNP_PNR
+-f rtl/full.f
