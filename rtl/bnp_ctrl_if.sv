@@ -23,13 +23,15 @@ interface bnp_ctrl_if;
   logic [TENANTS-1:0] in_reset;
   logic idle;
   logic quiet;
+  logic wait_overrun;
 
   modport host(output drain_req, output abort_req, output reset_req, input clear,
-               input drained, input halted, input in_reset, input idle, input quiet);
+               input drained, input halted, input in_reset, input idle, input quiet,
+               input wait_overrun);
   modport contain(input drain_req, input abort_req, input reset_req, output hold, output abort,
                   output silent, output clear, input fetch_idle, input jobs_idle,
                   output drained, output halted, output in_reset, output idle,
                   output quiet);
   modport fetch(input hold, input clear, output fetch_idle);
-  modport sched(input abort, input silent, input clear, output jobs_idle);
+  modport sched(input abort, input silent, input clear, output jobs_idle, output wait_overrun);
 endinterface

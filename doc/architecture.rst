@@ -1,0 +1,258 @@
+=========================
+Besra-NPU architecture
+=========================
+
+Besra-NPU is built around one row engine of ``LANES`` weight lanes by ``STREAMS``
+streams. Each cycle the engine takes one group of ``LANES`` nonzeros of a weight
+row, reads the matching operand of every stream from a banked operand buffer, and
+adds the products into per-stream accumulators. Everything else in the block exists
+to keep that engine fed with groups and operands, to turn finished rows into cell
+state and outputs, and to share the engine fairly and safely between 16 tenants.
+The unit of work is the layer-step: one layer of one job for one frame of a batch.
+
+.. code-block:: text
+
+   AXI4-Lite ──► bnp_host_if ──► bnp_job_fetch ──► bnp_sched ──► step commands
+                  │  ▲  regs         │ desc table      │  ▲            │
+                  │  └── bnp_contain ┘ (drain, abort,  │  │ done/err   ▼
+                  │      counters      reset)          │  │   ┌──────────────┐
+                  ▼                                    ▼  │   │ bnp_wdec     │ groups
+             completions                                  │   │   │          ▼
+                                                          │   │ bnp_opbuf ◄─ bnp_mac
+                                                          │   │   ▲ m_t      │ rows
+                                                          │   │   │          ▼
+                                                          │   │ bnp_cell ◄─ bnp_act
+                                                          │   │   │ columns
+                                                          │   │   ▼
+                                                          └───┤ bnp_state
+                                                              └──────────────┘
+   bnp_dma (AXI4 master, firewall, token buckets): clients descriptor, weight, bias,
+   operand, state read, state write, completion
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - host interface
+     - ``bnp_host_if``
+     - AXI4-Lite slave, register pages, doorbells, completion ring writer,
+       interrupts
+   * - job and model fetcher
+     - ``bnp_job_fetch``
+     - takes ring entries, reads job, model and layer descriptors, validates them,
+       computes region bases, fills the descriptor table, hands jobs to the scheduler
+   * - tenant scheduler
+     - ``bnp_sched``
+     - dependency board, fair queueing between tenants, step dispatch and
+       completion, job completion and abort
+   * - DMA and firewall
+     - ``bnp_dma``
+     - client arbitration, splitting, window check, token buckets, AXI4 master,
+       outstanding counts, post-reset quiet period
+   * - weight decoder
+     - ``bnp_wdec``
+     - weight and bias streams, INT8 and INT4 unpack, row checks
+   * - operand buffer
+     - ``bnp_opbuf``
+     - two halves of ``LANES`` banks, half allocation, x and h loader, m_t port
+   * - MAC array
+     - ``bnp_mac``
+     - multipliers, adder trees, input and recurrent accumulators, bias, hold
+       register
+   * - activation unit
+     - ``bnp_act``
+     - requantization, GRU candidate combine, sigmoid and tanh, linear rows
+   * - cell update
+     - ``bnp_cell``
+     - LSTM and GRU state update, output requantization, m_t hand-off
+   * - state manager
+     - ``bnp_state``
+     - c and GRU h prefetch, merged h, c and output writes, write completion
+   * - containment
+     - ``bnp_contain``
+     - drain, abort and reset sequencing, counters
+
+Units meet only through the interfaces in ``rtl/``, each with modports for its two
+sides and a monitor modport for checkers.
+
+Step protocol
+=============
+
+The scheduler dispatches a step as one ``step_cmd_t`` to all six datapath units at
+once (operand buffer, weight decoder, MAC array, activation unit, cell update and
+state manager). The command carries everything a unit needs: tag, tenant, slot,
+layer, frame, the decoded layer fields, the frame's addresses, requantization pairs,
+the active mask and the zero mask (the reset mask on frame 0, zero otherwise).
+
+* Each unit keeps a queue of two commands: the step it is working on and the next.
+  Its ``cmd_ready`` says the queue has room and never depends on ``cmd_valid``.
+* The scheduler raises ``cmd_valid`` for exactly one cycle, and only in a cycle in
+  which all six ``cmd_ready`` are high. Every unit takes the command in that cycle.
+* Each unit reports exactly one ``done`` per command, in command order, with status
+  OK, its own error (window, bus, format), or aborted after a kill.
+* ``kill_valid`` with a tag makes a unit drop everything of that step: its queued
+  command, items in its pipeline and beats still to return from the DMA. If it has
+  not reported the step yet, it reports it (aborted, or its own error) once nothing
+  of the step is left inside it. A kill of a tag already reported is ignored.
+* A step is done when all six units report OK. The state manager reports only after
+  every write of the step has its B response, so the board then advances safely.
+* Tags are two bits. A tag is reused only after all six units have reported it.
+
+Because a unit takes a new command only when its queue has room, and the scheduler
+dispatches only when all six have room, at most two steps are in flight. Two steps
+in flight are never dependent, because a step is ready only when its predecessors
+are done.
+
+Data flow of a step
+-------------------
+
+The weight decoder requests the step's matrices (gate or FC matrix, then the
+projection matrix of a projected LSTM) through the weight client, in bursts of at
+most 16 beats, and only while its 256-beat buffer has room for every beat requested.
+Bias beats come through the bias client. The decoder unpacks one group per cycle,
+checks every row (end-of-row after exactly K nonzeros, reserved bits zero, every
+column inside its part) and hands groups to the MAC array as ``wgroup_t``. A group
+carries its phase (gate or projection), its part (input or recurrent), start and
+end-of-row flags, and the row metadata: tag, row kind (gate, projection, FC), gate
+within the cell, index (the cell for gate rows, the row for projection and FC rows)
+and ``last``, which marks the last row of the phase. The end-of-row group carries
+the row's two biases. The decoder keeps a counter for the gate and cell of each row,
+so no division is needed for GRU's three rows per cell.
+
+The MAC array issues one operand read per group. Lane j reads bank j of the current
+half at the group's offset j, and the data returns two cycles later. The
+multipliers, the two halves of the adder tree and the accumulate are separate
+stages. The start-of-row group loads the accumulators instead of adding, so nothing
+of an earlier row or a killed step can leak. At the end of a row both sums plus
+their biases (saturating) move into the hold register, which the activation unit
+drains. The array stalls its group stream while the hold register is still full.
+
+The activation unit takes a row as ``ACT_CHUNKS`` chunks of ``ACT_LANES`` streams
+(16 at full size), requantizes the two parts, adds them and saturates once, then
+applies the activation. A GRU keeps the r values of the current cell so that the n
+row can scale its recurrent part. Projection and FC rows leave as their final INT8
+values.
+
+The cell update keeps i, f and g (or r and z) of the current cell, takes c_t-1 (or
+GRU h_t-1) from the state manager chunk by chunk, computes the new state and h, and
+assembles one whole column. A column goes to the state manager (h, output and cell
+record as the layer needs), or for a projected LSTM's m_t into the claimed operand
+half. The m_t half has no write mask, so the cell update writes whole columns only.
+
+The state manager prefetches cell records in cell order through the state-read
+client, zeroes the streams in the zero mask, and hands them over one chunk at a
+time. It merges the step's columns into 16-beat bursts per destination (h state,
+output, cell records), masks inactive streams with ``WSTRB`` and flushes every
+buffer at the end of the step. It reports the step done when the last write
+response is in.
+
+Operand-half allocation
+=======================
+
+The operand buffer owns its two halves. The running step is the head of its command
+queue.
+
+* The loader loads the next step that needs operands into a half that is neither
+  loaded nor claimed. It reads x_t (I columns) and then h_t-1 (R columns), one beat
+  per column, and writes column c into bank ``c mod LANES`` at entry
+  ``c / LANES``. Bytes of h_t-1 for streams in the zero mask are written as zero.
+* When a projected step becomes the running step, it claims the other half for m_t
+  in that same cycle. If its own load has not started, it takes one free half for
+  m_t and leaves the other to its loader.
+* The array reads the gate half when ``gate_ready`` shows the running step's tag.
+  When the array has issued the phase's last read it pulses ``gate_end``, and the
+  half is released two cycles later, after that read has left the RAM.
+* For a projected step, ``proj_ready`` rises when the cell update has written the
+  step's last m_t. That costs about 30 cycles, because the last rows are still in
+  the activation and cell pipelines when the array finishes them. ``proj_end``
+  releases the m_t half.
+
+So a projected step's projection phase overlaps the next step's load, and a half is
+never written by two steps or read while it is written.
+
+Scheduling
+==========
+
+The dependency board holds, per job slot and layer, the frames done and an in-flight
+bit. Within a job the ready step with the smallest ``l + t`` goes first (higher
+layer on a tie), and a tenant's two slots alternate. Across tenants the scheduler
+runs start-time fair queueing with a finish tag per tenant and a virtual time (see
+the interface specification, section Scheduling). A pick compares 16 start tags in
+a pipelined tree and may take a few cycles. It happens while the previous step runs,
+so it costs no array time.
+
+Fair queueing replaced the deficit round robin of the first plan. Under that plan a
+tenant that gained work started above every deficit, so tenants with short jobs that
+kept returning could starve a backlogged tenant, and a rate-limited tenant's weight
+kept draining the others' deficits until they saturated.
+
+DMA, ordering and flow control
+==============================
+
+Each client owns one AXI ID, so its responses return in order and need no reorder
+buffer. A read client issues a request only when it has room for every beat, so
+``RREADY`` never drops and one client never blocks another. Write data is buffered
+whole before its address goes out. Requests are split at 16 beats and 4 KB
+boundaries, and each piece is checked against the tenant's windows. A denied piece
+never reaches AXI. The client gets an error response of the same length in order
+with its other bursts.
+
+The weight stream has first call on the read port while its buffer has room. At a
+round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
+few in the DMA), 0.5 beat per cycle needs 10 bursts in flight, and its 256-beat
+buffer allows 16.
+
+The DMA counts reads and writes outstanding per tenant and per job slot. A job's
+completion waits until its slot's count is zero, so an error completion never
+overtakes the failed job's writes and never waits on another job of the tenant.
+
+The AXI request and write-data stage has its own reset, ``axi_rst_n``. After a
+block reset alone it finishes every write burst whose address was accepted with
+``WSTRB`` zero, so the interconnect is never left owed beats. The quiet period that
+follows drops late R and B responses.
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - reference layer-step, array cycles
+     - 4,096 gate rows and 512 projection rows of 16 groups: 73,728
+   * - doorbell to interrupt, reference step
+     - at most 80,000; about 3,600 of overhead expected (descriptor reads 900,
+       operand load 1,750, projection interlock 30, last writes and completion 700)
+   * - traffic per reference step
+     - weights 2.36 MB, biases 37 KB, x, h and outputs 128 KB, cell records 256 KB
+   * - weight buffer
+     - 256 beats, 16 bursts in flight
+   * - reads in flight
+     - 32 bursts of 1 KB cover 256 cycles at one beat per cycle
+
+RAMs
+====
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - size at full size
+     - port use
+   * - operand buffer
+     - 2 halves x 16 banks x 64 x 512 bits
+     - one port each; a half is read by the array or written, never both
+   * - weight buffer
+     - 256 x 512 bits in two banks by beat parity
+     - one port each, so a write and a read can go on in the same cycle
+   * - descriptor table
+     - 32 slots x 8 layers, one decoded layer entry each
+     - one port, written by the fetcher and read by the scheduler
+
+Flops hold the accumulators, hold registers, tags, windows, buckets and counters.
