@@ -1,0 +1,556 @@
+// Operand buffer. Two halves of LANES banks hold the [x;h] operands of a step or the
+// m_t columns of a projected step. The loader streams x_t and h_t-1 of the next step
+// into a free half with several requests in flight, the array reads the running
+// step's half, and the cell update writes m_t into the half the running step claimed.
+module bnp_opbuf
+  import bnp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bnp_step_if.unit step,
+    bnp_dma_rd_if.client op_rd,
+    bnp_opread_if.buffer rd,
+    bnp_mwr_if.sink mwr
+);
+
+  localparam int HALVES = 2;
+  localparam int QUEUE = 2;
+  localparam int BANK_W = STREAMS * W8_W;
+  localparam int RELEASE_DELAY = rd.OPREAD_LATENCY;
+
+  // Up to 64 beats per request and 8 requests in flight cover 512 cycles of latency
+  localparam int REQ_BEATS = 64;
+  localparam int REQ_BEATS_W = $clog2(REQ_BEATS);
+  localparam int REQS = 8;
+  localparam int REQ_PTR_W = $clog2(REQS);
+  localparam int REQ_CNT_W = REQ_PTR_W + 1;
+
+  typedef struct packed {
+    logic queue_slot;
+    logic half;
+    logic [COL_W-1:0] col;
+    logic [REQ_BEATS_W-1:0] beats_m1;
+    logic is_h;
+    logic final_req;
+  } load_req_t;
+
+  // Command queue
+  logic [QUEUE-1:0] slot_valid;
+  logic [QUEUE-1:0][TAG_W-1:0] slot_tag;
+  logic [QUEUE-1:0][TENANT_W-1:0] slot_tenant;
+  logic [QUEUE-1:0][SLOT_W-1:0] slot_job_slot;
+  layer_type_e slot_ltype[QUEUE];
+  logic [QUEUE-1:0][DIM_W-1:0] slot_in_width;
+  logic [QUEUE-1:0][DIM_W-1:0] slot_rec_width;
+  logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_x_addr;
+  logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_h_addr;
+  logic [QUEUE-1:0][STREAMS-1:0] slot_zero_mask;
+
+  // Per-step progress
+  logic [QUEUE-1:0] slot_started;
+  logic [QUEUE-1:0] slot_loaded;
+  logic [QUEUE-1:0] slot_xh_held;
+  logic [QUEUE-1:0] slot_xh_half;
+  logic [QUEUE-1:0] slot_claimed;
+  logic [QUEUE-1:0] slot_m_held;
+  logic [QUEUE-1:0] slot_m_half;
+  logic [QUEUE-1:0] slot_m_done;
+  logic [QUEUE-1:0] slot_gate_seen;
+  logic [QUEUE-1:0] slot_proj_seen;
+  logic [QUEUE-1:0] slot_gate_fin;
+  logic [QUEUE-1:0] slot_proj_fin;
+  logic [QUEUE-1:0] slot_killed;
+  logic [QUEUE-1:0] slot_failed;
+  status_e slot_status[QUEUE];
+  logic [QUEUE-1:0][REQ_CNT_W-1:0] slot_pending;
+  logic [QUEUE-1:0] slot_drop;
+
+  logic head;
+  logic next;
+  logic tail;
+  logic [1:0] count;
+
+  // Loader
+  logic loader_active;
+  logic loader_slot;
+  logic loader_half;
+  logic loader_is_h;
+  logic [AXI_ADDR_W-1:0] loader_addr;
+  logic [DIM_W-1:0] loader_left;
+  logic [COL_W-1:0] loader_col;
+  logic [DIM_W-1:0] loader_beats;
+  logic loader_phase_end;
+  logic loader_final;
+  logic loader_issue;
+
+  // Outstanding requests
+  load_req_t req_fifo[REQS];
+  logic [REQ_PTR_W-1:0] req_wr_ptr;
+  logic [REQ_PTR_W-1:0] req_rd_ptr;
+  logic [REQ_CNT_W-1:0] req_count;
+  load_req_t req_head;
+  logic [REQ_BEATS_W-1:0] beat_index;
+  logic beat_pop;
+
+  // Beat landing stage
+  logic land_valid;
+  logic land_slot;
+  logic land_half;
+  logic [COL_W-1:0] land_col;
+  logic land_done;
+  logic [BANK_W-1:0] land_data;
+  logic [BANK_W-1:0] beat_bytes;
+  logic [STREAMS-1:0] beat_zero;
+  logic land_write;
+
+  // m_t stage
+  logic mt_valid;
+  logic mt_slot;
+  logic mt_half;
+  logic mt_last;
+  logic [COL_W-1:0] mt_col;
+  logic [BANK_W-1:0] mt_data;
+  logic mt_accept;
+  logic mt_write;
+
+  // Half allocation
+  logic [HALVES-1:0] half_busy;
+  logic claim_now;
+  logic claim_half;
+  logic [HALVES-1:0] half_open;
+  logic start_head;
+  logic start_next;
+  logic start_now;
+  logic start_slot;
+  logic start_half;
+
+  // Release delay lines
+  logic [RELEASE_DELAY-1:0] gate_release;
+  logic [RELEASE_DELAY-1:0] proj_release;
+  logic gate_end_hit;
+  logic proj_end_hit;
+
+  // Done and kill
+  logic done_ok;
+  logic done_drop;
+  logic done_now;
+  logic [QUEUE-1:0] kill_hit;
+  logic push;
+
+  // Bank ports
+  logic [HALVES-1:0][LANES-1:0] bank_en;
+  logic [HALVES-1:0][LANES-1:0] bank_we;
+  logic [HALVES-1:0][LANES-1:0][OFFSET_W-1:0] bank_addr;
+  logic [HALVES-1:0][LANES-1:0][BANK_W-1:0] bank_wdata;
+  logic [HALVES-1:0][LANES-1:0][BANK_W-1:0] bank_rdata;
+  logic [HALVES-1:0][LANES-1:0] land_hit;
+  logic [HALVES-1:0][LANES-1:0] mt_hit;
+  logic [HALVES-1:0][LANES-1:0] read_hit;
+  logic read_half_q;
+  logic [LANES-1:0][BANK_W-1:0] read_data_q;
+
+  assign next = ~head;
+  assign tail = (count == 2'd0) ? head : next;
+  assign push = step.cmd_valid;
+
+  for (genvar s = 0; s < QUEUE; s++) begin : g_drop
+    assign slot_drop[s] = slot_killed[s] | slot_failed[s];
+    assign kill_hit[s]  = step.kill_valid && slot_valid[s] && (slot_tag[s] == step.kill_tag);
+  end
+
+  // Halves in use
+  always_comb begin
+    half_busy = '0;
+    for (int s = 0; s < QUEUE; s++) begin
+      if (slot_valid[s] && slot_xh_held[s]) begin
+        half_busy[slot_xh_half[s]] = 1'b1;
+      end
+      if (slot_valid[s] && slot_m_held[s]) begin
+        half_busy[slot_m_half[s]] = 1'b1;
+      end
+    end
+  end
+
+  // Projected step claims m_t half when it becomes the running step
+  assign claim_now = slot_valid[head] && (slot_ltype[head] == LT_PLSTM) && !slot_claimed[head] &&
+                     !slot_drop[head];
+  assign claim_half = slot_xh_held[head] ? ~slot_xh_half[head] : half_busy[0];
+
+  always_comb begin
+    half_open = ~half_busy;
+    if (claim_now) begin
+      half_open[claim_half] = 1'b0;
+    end
+  end
+
+  // Loader start, in queue order
+  assign start_head = slot_valid[head] && !slot_started[head] && !slot_drop[head];
+  assign start_next = slot_valid[next] && !slot_started[next] && !slot_drop[next] && !start_head;
+  assign start_slot = start_head ? head : next;
+  assign start_half = !half_open[0];
+  assign start_now = !loader_active && (start_head || start_next) && (half_open != '0);
+
+  // Request sizing
+  assign loader_beats = (loader_left > DIM_W'(REQ_BEATS)) ? DIM_W'(REQ_BEATS) : loader_left;
+  assign loader_phase_end = (loader_left == loader_beats);
+  assign loader_final = loader_phase_end && (loader_is_h || (slot_rec_width[loader_slot] == '0));
+
+  assign op_rd.req_valid = loader_active && (req_count != REQ_CNT_W'(REQS));
+  assign op_rd.req.addr = loader_addr;
+  assign op_rd.req.beats_m1 = AXI_LEN_W'(loader_beats - 1'b1);
+  assign op_rd.req.tenant = slot_tenant[loader_slot];
+  assign op_rd.req.slot = slot_job_slot[loader_slot];
+  assign op_rd.req.slot_valid = 1'b1;
+  assign loader_issue = op_rd.req_valid && op_rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loader_active <= 1'b0;
+      loader_slot <= 1'b0;
+      loader_half <= 1'b0;
+      loader_is_h <= 1'b0;
+      loader_addr <= '0;
+      loader_left <= '0;
+      loader_col <= '0;
+    end else if (start_now) begin
+      loader_active <= 1'b1;
+      loader_slot <= start_slot;
+      loader_half <= start_half;
+      loader_is_h <= 1'b0;
+      loader_addr <= slot_x_addr[start_slot];
+      loader_left <= slot_in_width[start_slot];
+      loader_col <= '0;
+    end else if (loader_issue) begin
+      loader_col <= loader_col + COL_W'(loader_beats);
+      if (loader_final || slot_drop[loader_slot]) begin
+        loader_active <= 1'b0;
+      end else if (loader_phase_end) begin
+        loader_is_h <= 1'b1;
+        loader_addr <= slot_h_addr[loader_slot];
+        loader_left <= slot_rec_width[loader_slot];
+      end else begin
+        loader_addr <= loader_addr + (AXI_ADDR_W'(loader_beats) << BEAT_SHIFT);
+        loader_left <= loader_left - loader_beats;
+      end
+    end
+  end
+
+  // Outstanding request queue
+  assign req_head = req_fifo[req_rd_ptr];
+  assign beat_pop = op_rd.beat_valid && op_rd.beat_last;
+
+  always_ff @(posedge clk) begin
+    if (loader_issue) begin
+      req_fifo[req_wr_ptr] <= '{
+          queue_slot: loader_slot,
+          half: loader_half,
+          col: loader_col,
+          beats_m1: REQ_BEATS_W'(loader_beats - 1'b1),
+          is_h: loader_is_h,
+          final_req: loader_final
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_wr_ptr <= '0;
+      req_rd_ptr <= '0;
+      req_count  <= '0;
+      beat_index <= '0;
+    end else begin
+      if (loader_issue) begin
+        req_wr_ptr <= req_wr_ptr + 1'b1;
+      end
+      if (beat_pop) begin
+        req_rd_ptr <= req_rd_ptr + 1'b1;
+      end
+      req_count <= req_count + REQ_CNT_W'(loader_issue) - REQ_CNT_W'(beat_pop);
+      if (beat_pop) begin
+        beat_index <= '0;
+      end else if (op_rd.beat_valid) begin
+        beat_index <= beat_index + 1'b1;
+      end
+    end
+  end
+
+  // Beat landing: zero h bytes of reset streams, then write one bank
+  assign beat_zero = req_head.is_h ? slot_zero_mask[req_head.queue_slot] : '0;
+  for (genvar s = 0; s < STREAMS; s++) begin : g_zero
+    assign beat_bytes[s*W8_W+:W8_W] = beat_zero[s] ? '0 : op_rd.beat_data[s*W8_W+:W8_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land_valid <= 1'b0;
+    end else begin
+      land_valid <= op_rd.beat_valid && (op_rd.beat_err == DE_OK) &&
+                    !slot_drop[req_head.queue_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_rd.beat_valid) begin
+      land_slot <= req_head.queue_slot;
+      land_half <= req_head.half;
+      land_col  <= req_head.col + COL_W'(beat_index);
+      land_done <= req_head.final_req && op_rd.beat_last;
+      land_data <= beat_bytes;
+    end
+  end
+
+  assign land_write = land_valid && !slot_drop[land_slot];
+
+  // m_t writes of the running step
+  assign mt_accept = mwr.valid && slot_valid[head] && slot_m_held[head] && !slot_drop[head] &&
+                     (mwr.tag == slot_tag[head]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mt_valid <= 1'b0;
+    end else begin
+      mt_valid <= mt_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mwr.valid) begin
+      mt_slot <= head;
+      mt_half <= slot_m_half[head];
+      mt_last <= mwr.last;
+      mt_col  <= mwr.col;
+      mt_data <= mwr.data;
+    end
+  end
+
+  assign mt_write = mt_valid && !slot_drop[mt_slot];
+
+  // Phase ends release their half after the last read has left the RAM
+  assign gate_end_hit = rd.gate_end && slot_valid[head] && (rd.end_tag == slot_tag[head]);
+  assign proj_end_hit = rd.proj_end && slot_valid[head] && (rd.end_tag == slot_tag[head]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_release <= '0;
+      proj_release <= '0;
+    end else begin
+      gate_release <= {gate_release[RELEASE_DELAY-2:0], gate_end_hit};
+      proj_release <= {proj_release[RELEASE_DELAY-2:0], proj_end_hit};
+    end
+  end
+
+  // Done reports in command order from the head
+  assign done_ok = slot_valid[head] && !slot_drop[head] && slot_gate_fin[head] &&
+                   ((slot_ltype[head] != LT_PLSTM) || slot_proj_fin[head]);
+  assign done_drop = slot_valid[head] && slot_drop[head] && (slot_pending[head] == '0) &&
+                     !(loader_active && (loader_slot == head)) &&
+                     !(land_valid && (land_slot == head)) && (gate_release == '0) &&
+                     (proj_release == '0);
+  assign done_now = done_ok || done_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step.done_valid <= 1'b0;
+      step.done_tag <= '0;
+      step.done_status <= ST_OK;
+    end else begin
+      step.done_valid <= done_now;
+      step.done_tag   <= slot_tag[head];
+      if (done_ok) begin
+        step.done_status <= ST_OK;
+      end else if (slot_failed[head]) begin
+        step.done_status <= slot_status[head];
+      end else begin
+        step.done_status <= ST_ABORTED;
+      end
+    end
+  end
+
+  assign step.cmd_ready = (count != 2'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head  <= 1'b0;
+      count <= '0;
+    end else begin
+      if (done_now) begin
+        head <= next;
+      end
+      count <= count + 2'(push) - 2'(done_now);
+    end
+  end
+
+  // Command fields
+  always_ff @(posedge clk) begin
+    if (push) begin
+      slot_tag[tail] <= step.cmd.tag;
+      slot_tenant[tail] <= step.cmd.tenant;
+      slot_job_slot[tail] <= step.cmd.slot;
+      slot_ltype[tail] <= step.cmd.ltype;
+      slot_in_width[tail] <= step.cmd.in_width;
+      slot_rec_width[tail] <= (step.cmd.ltype == LT_FC) ? '0 : step.cmd.rec_width;
+      slot_x_addr[tail] <= step.cmd.x_addr;
+      slot_h_addr[tail] <= step.cmd.h_addr;
+      slot_zero_mask[tail] <= step.cmd.zero_mask;
+    end
+  end
+
+  // Per-step control state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_started <= '0;
+      slot_loaded <= '0;
+      slot_xh_held <= '0;
+      slot_xh_half <= '0;
+      slot_claimed <= '0;
+      slot_m_held <= '0;
+      slot_m_half <= '0;
+      slot_m_done <= '0;
+      slot_gate_seen <= '0;
+      slot_proj_seen <= '0;
+      slot_gate_fin <= '0;
+      slot_proj_fin <= '0;
+      slot_killed <= '0;
+      slot_failed <= '0;
+      slot_pending <= '0;
+      for (int s = 0; s < QUEUE; s++) begin
+        slot_status[s] <= ST_OK;
+      end
+    end else begin
+      // Kills and DMA errors
+      for (int s = 0; s < QUEUE; s++) begin
+        if (kill_hit[s]) begin
+          slot_killed[s] <= 1'b1;
+        end
+      end
+      if (op_rd.beat_valid && (op_rd.beat_err != DE_OK) && !slot_drop[req_head.queue_slot]) begin
+        slot_failed[req_head.queue_slot] <= 1'b1;
+        slot_status[req_head.queue_slot] <= (op_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
+      end
+
+      // Outstanding requests per step
+      for (int s = 0; s < QUEUE; s++) begin
+        slot_pending[s] <= slot_pending[s] +
+            REQ_CNT_W'(loader_issue && (loader_slot == 1'(s))) -
+            REQ_CNT_W'(beat_pop && (req_head.queue_slot == 1'(s)));
+      end
+
+      // Allocation
+      if (start_now) begin
+        slot_started[start_slot] <= 1'b1;
+        slot_xh_held[start_slot] <= 1'b1;
+        slot_xh_half[start_slot] <= start_half;
+      end
+      if (claim_now) begin
+        slot_claimed[head] <= 1'b1;
+        slot_m_held[head]  <= 1'b1;
+        slot_m_half[head]  <= claim_half;
+      end
+      if (land_write && land_done) begin
+        slot_loaded[land_slot] <= 1'b1;
+      end
+      if (mt_write && mt_last) begin
+        slot_m_done[mt_slot] <= 1'b1;
+      end
+
+      // Phase ends and releases
+      if (gate_end_hit) begin
+        slot_gate_seen[head] <= 1'b1;
+      end
+      if (proj_end_hit) begin
+        slot_proj_seen[head] <= 1'b1;
+      end
+      if (gate_release[RELEASE_DELAY-1]) begin
+        slot_xh_held[head]  <= 1'b0;
+        slot_gate_fin[head] <= 1'b1;
+      end
+      if (proj_release[RELEASE_DELAY-1]) begin
+        slot_m_held[head]   <= 1'b0;
+        slot_proj_fin[head] <= 1'b1;
+      end
+
+      // Retire the head, then take the new command. A dropped step frees its halves only
+      // here, at least a cycle after its kill, so a read issued with the kill has left the RAM.
+      if (done_now) begin
+        slot_valid[head]   <= 1'b0;
+        slot_xh_held[head] <= 1'b0;
+        slot_m_held[head]  <= 1'b0;
+      end
+      if (push) begin
+        slot_valid[tail] <= 1'b1;
+        slot_started[tail] <= 1'b0;
+        slot_loaded[tail] <= 1'b0;
+        slot_xh_held[tail] <= 1'b0;
+        slot_claimed[tail] <= 1'b0;
+        slot_m_held[tail] <= 1'b0;
+        slot_m_done[tail] <= 1'b0;
+        slot_gate_seen[tail] <= 1'b0;
+        slot_proj_seen[tail] <= 1'b0;
+        slot_gate_fin[tail] <= 1'b0;
+        slot_proj_fin[tail] <= 1'b0;
+        slot_killed[tail] <= step.kill_valid && (step.kill_tag == step.cmd.tag);
+        slot_failed[tail] <= 1'b0;
+        slot_status[tail] <= ST_OK;
+      end
+    end
+  end
+
+  // Running step as the array sees it
+  assign rd.gate_ready = slot_valid[head] && slot_loaded[head] && !slot_drop[head] &&
+                         !slot_gate_seen[head];
+  assign rd.gate_tag = slot_tag[head];
+  assign rd.gate_half = slot_xh_half[head];
+  assign rd.proj_ready = slot_valid[head] && slot_m_done[head] && !slot_drop[head] &&
+                         !slot_proj_seen[head];
+  assign rd.proj_tag = slot_tag[head];
+  assign rd.proj_half = slot_m_half[head];
+
+  // Bank ports: a half is written by one source or read by the array, never both
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar b = 0; b < LANES; b++) begin : g_bank
+      assign land_hit[h][b] = land_write && (land_half == 1'(h)) &&
+                              (land_col[LANE_W-1:0] == LANE_W'(b));
+      assign mt_hit[h][b] = mt_write && (mt_half == 1'(h)) && (mt_col[LANE_W-1:0] == LANE_W'(b));
+      assign read_hit[h][b] = rd.rd_valid && (rd.rd_half == 1'(h));
+      assign bank_we[h][b] = land_hit[h][b] || mt_hit[h][b];
+      assign bank_en[h][b] = bank_we[h][b] || read_hit[h][b];
+
+      always_comb begin
+        if (land_hit[h][b]) begin
+          bank_addr[h][b]  = land_col[COL_W-1:LANE_W];
+          bank_wdata[h][b] = land_data;
+        end else if (mt_hit[h][b]) begin
+          bank_addr[h][b]  = mt_col[COL_W-1:LANE_W];
+          bank_wdata[h][b] = mt_data;
+        end else begin
+          bank_addr[h][b]  = rd.rd_offset[b];
+          bank_wdata[h][b] = land_data;
+        end
+      end
+
+      bnp_ram_1p #(
+          .WIDTH(BANK_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk(clk),
+          .en(bank_en[h][b]),
+          .we(bank_we[h][b]),
+          .addr(bank_addr[h][b]),
+          .wdata(bank_wdata[h][b]),
+          .rdata(bank_rdata[h][b])
+      );
+    end
+  end
+
+  // Output register after the RAM
+  always_ff @(posedge clk) begin
+    read_half_q <= rd.rd_half;
+    for (int b = 0; b < LANES; b++) begin
+      read_data_q[b] <= bank_rdata[read_half_q][b];
+    end
+  end
+
+  assign rd.rd_data = read_data_q;
+
+endmodule
