@@ -1,0 +1,854 @@
+// State manager unit test with memory, column source, cell-record sink and scheduler models
+module tb_state;
+  import bnp_pkg::*;
+
+  localparam int WATCHDOG = 4_000_000;
+  localparam int MAX_STEPS = 1024;
+  localparam int BEAT_STREAMS = (STREAMS < 32) ? STREAMS : 32;
+
+  typedef struct {
+    int id;
+    logic [TAG_W-1:0] tag;
+    layer_type_e ltype;
+    int cells;
+    int proj;
+    bit gappy;
+    longint h_addr;
+    longint out_addr;
+    longint c_addr;
+    logic [STREAMS-1:0] active_mask;
+    logic [STREAMS-1:0] zero_mask;
+    int kill_at;
+    longint sent;
+    longint killed;
+    longint first_err;
+    status_e err_status;
+    longint done;
+    int cells_seen;
+    int cols_sent;
+    int writes_open;
+    int records;
+    longint served;
+    int late_writes;
+  } step_t;
+
+  typedef struct {
+    int step_id;
+    longint addr;
+    int beats;
+    longint due;
+    dma_err_e err;
+  } mem_req_t;
+
+  typedef struct {
+    int step_id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    bit written;
+  } record_t;
+
+  typedef struct {
+    int id;
+    int number;
+    bit wr_h;
+    bit wr_out;
+    bit wr_c;
+  } col_t;
+
+  col_t pending_col;
+  logic [STREAMS-1:0][W8_W-1:0] pending_h;
+  logic [STREAMS-1:0][CELL_W-1:0] pending_c;
+
+  int cs_queue[$];
+  int cs_chunk;
+  int col_queue[$];
+  int col_index;
+  int col_number;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  bnp_step_if step ();
+  bnp_dma_rd_if st_rd ();
+  bnp_dma_wr_if st_wr ();
+  bnp_cstate_if cstate ();
+  bnp_col_if col ();
+
+  bnp_state u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .st_rd(st_rd),
+      .st_wr(st_wr),
+      .cstate(cstate),
+      .col(col)
+  );
+
+  always #5 clk = ~clk;
+
+  // Run knobs
+  int seed;
+  int ready_pct;
+  int beat_pct;
+  int lat_min;
+  int lat_max;
+  int rd_err_pct;
+  int wr_err_pct;
+  int kill_pct;
+  int col_pct;
+  int sink_pct;
+  bit gappy_steps;
+  bit big_steps;
+
+  // Scoreboard
+  step_t steps[MAX_STEPS];
+  int step_count;
+  int done_count;
+  int sched_queue[$];
+  logic [3:0] tag_busy;
+  record_t records[longint];
+  mem_req_t rd_queue[$];
+  int errors;
+  int chunks_checked;
+  int beats_checked;
+  int full_bursts;
+  int ok_steps;
+  int aborted_steps;
+  int failed_steps;
+
+  function automatic logic [15:0] cell_value(longint c_addr, int cell_no, int s);
+    longint a;
+    a = (c_addr >> 7) + longint'(cell_no) * 64'd2654435761 + longint'(s) * 64'd40503;
+    return 16'((a >> 7) ^ (a >> 21) ^ longint'(s * 3));
+  endfunction
+
+  function automatic int find_step(logic [TENANT_W-1:0] tenant, logic [SLOT_W-1:0] slot);
+    for (int i = step_count - 1; i >= 0 && i >= step_count - 8; i--) begin
+      if ((TENANT_W'(steps[i].id) == tenant) && (SLOT_W'(steps[i].id >> TENANT_W) == slot)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit step_dead(int id);
+    return steps[id].killed >= 0 || steps[id].done >= 0 || steps[id].first_err >= 0;
+  endfunction
+
+  function automatic bit dead_tag(logic [TAG_W-1:0] tag);
+    for (int i = step_count - 1; i >= 0 && i >= step_count - 8; i--) begin
+      if (steps[i].tag == tag && step_dead(i)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Anything written for a step after its report shows up as an unexpected address
+  task automatic forget_records(int id);
+    longint keys[$];
+    foreach (records[a]) begin
+      if (records[a].step_id == id) begin
+        keys.push_back(a);
+      end
+    end
+    foreach (keys[k]) begin
+      records.delete(keys[k]);
+    end
+  endtask
+
+  task automatic fail(string msg);
+    $error("%0d: %s", cycle, msg);
+    errors++;
+    if (errors > 10) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic note_error(int id, dma_err_e err);
+    if (steps[id].first_err < 0) begin
+      steps[id].first_err  = cycle;
+      steps[id].err_status = (err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
+    end
+  endtask
+
+  // Cell-record reads
+  int rd_pos;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    st_rd.beat_valid <= 1'b0;
+    st_rd.beat_last <= 1'b0;
+    st_rd.beat_err <= DE_OK;
+    st_rd.req_ready <= ($urandom_range(99) < ready_pct);
+    if (!rst_n) begin
+      rd_queue.delete();
+      rd_pos = 0;
+      st_rd.req_ready <= 1'b0;
+    end else begin
+      if (st_rd.req_valid && st_rd.req_ready) begin
+        mem_req_t r;
+        int id;
+        id = find_step(st_rd.req.tenant, st_rd.req.slot);
+        if (id < 0) begin
+          fail("cell-record read of no known step");
+        end else begin
+          r.step_id = id;
+          r.addr = longint'(st_rd.req.addr);
+          r.beats = int'(st_rd.req.beats_m1) + 1;
+          r.due = cycle + longint'($urandom_range(lat_max, lat_min));
+          r.err = DE_OK;
+          if ($urandom_range(999) < rd_err_pct) begin
+            r.err = ($urandom_range(1) == 0) ? DE_WINDOW : DE_BUS;
+          end
+          if (r.addr[5:0] != 0 || !st_rd.req.slot_valid || steps[id].cells == 0 ||
+              r.addr < steps[id].c_addr ||
+              r.addr + 64 * r.beats > steps[id].c_addr + 128 * steps[id].cells) begin
+            fail($sformatf("bad cell-record read of step %0d at %h", id, r.addr));
+          end
+          rd_queue.push_back(r);
+        end
+      end
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle && $urandom_range(99) < beat_pct) begin
+        mem_req_t r;
+        longint addr;
+        int cell_no;
+        int half;
+        r = rd_queue[0];
+        addr = r.addr + 64 * rd_pos;
+        cell_no = int'((addr - steps[r.step_id].c_addr) >> 7);
+        half = int'(((addr - steps[r.step_id].c_addr) >> 6) & 1);
+        st_rd.beat_valid <= 1'b1;
+        st_rd.beat_err   <= r.err;
+        for (int i = 0; i < 32; i++) begin
+          st_rd.beat_data[i*16+:16] <= cell_value(steps[r.step_id].c_addr, cell_no, 32 * half + i);
+        end
+        if (r.err != DE_OK) begin
+          note_error(r.step_id, r.err);
+        end
+        if (rd_pos == r.beats - 1) begin
+          st_rd.beat_last <= 1'b1;
+          rd_pos = 0;
+          void'(rd_queue.pop_front());
+        end else begin
+          rd_pos++;
+        end
+      end
+    end
+  end
+
+  // Writes: check every beat and strobe, answer in order
+  mem_req_t wr_queue[$];
+  mem_req_t resp_queue[$];
+  int wr_pos;
+
+  task automatic check_request(int id, longint addr, int beats);
+    longint base;
+    int unit_bytes;
+    int per_run;
+    int total;
+    int first;
+    if (addr >= steps[id].h_addr && addr < steps[id].h_addr + 64 * 4096) begin
+      base = steps[id].h_addr;
+      unit_bytes = 64;
+    end else if (addr >= steps[id].out_addr && addr < steps[id].out_addr + 64 * 4096) begin
+      base = steps[id].out_addr;
+      unit_bytes = 64;
+    end else begin
+      base = steps[id].c_addr;
+      unit_bytes = 128;
+    end
+    per_run = 16 * 64 / unit_bytes;
+    first   = int'((addr - base) / unit_bytes);
+    if (base == steps[id].c_addr) begin
+      total = steps[id].cells;
+    end else if (steps[id].ltype == LT_PLSTM) begin
+      total = steps[id].proj;
+    end else begin
+      total = steps[id].cells;
+    end
+    // Contiguous columns go out as full 16-beat bursts from aligned runs
+    if (!steps[id].gappy) begin
+      int want_beats;
+      want_beats = ((total - first < per_run) ? total - first : per_run) * unit_bytes / 64;
+      if (first % per_run != 0 || beats != want_beats) begin
+        fail($sformatf("step %0d burst at record %0d of %0d has %0d beats", id, first, total, beats
+             ));
+      end
+    end
+    if (beats == 16) begin
+      full_bursts++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    st_wr.req_ready  <= ($urandom_range(99) < ready_pct);
+    st_wr.data_ready <= ($urandom_range(99) < ready_pct);
+    st_wr.resp_valid <= 1'b0;
+    st_wr.resp_err   <= DE_OK;
+    if (!rst_n) begin
+      wr_queue.delete();
+      resp_queue.delete();
+      wr_pos = 0;
+      st_wr.req_ready  <= 1'b0;
+      st_wr.data_ready <= 1'b0;
+    end else begin
+      if (st_wr.req_valid && st_wr.req_ready) begin
+        mem_req_t r;
+        int id;
+        id = find_step(st_wr.req.tenant, st_wr.req.slot);
+        if (id < 0 || !st_wr.req.slot_valid) begin
+          fail("write request of no known step");
+        end else begin
+          r.step_id = id;
+          r.addr = longint'(st_wr.req.addr);
+          r.beats = int'(st_wr.req.beats_m1) + 1;
+          r.err = DE_OK;
+          if (r.beats > 16 || r.addr[5:0] != 0) begin
+            fail("write request over 16 beats or unaligned");
+          end
+          check_request(id, r.addr, r.beats);
+          if (steps[id].killed >= 0 && cycle > steps[id].killed + 1) begin
+            steps[id].late_writes++;
+          end
+          steps[id].writes_open++;
+          wr_queue.push_back(r);
+        end
+      end
+      if (st_wr.data_valid && st_wr.data_ready) begin
+        mem_req_t r;
+        longint   addr;
+        if (wr_queue.size() == 0) begin
+          fail("write data before its request");
+        end else begin
+          r = wr_queue[0];
+          addr = r.addr + 64 * wr_pos;
+          if (st_wr.data_last != (wr_pos == r.beats - 1)) begin
+            fail("data_last out of place");
+          end
+          if (!records.exists(addr) || records[addr].step_id != r.step_id) begin
+            fail($sformatf("write of step %0d to unexpected address %h", r.step_id, addr));
+          end else begin
+            if (records[addr].written) begin
+              fail($sformatf("record %h written twice", addr));
+            end
+            records[addr].written = 1;
+            if (st_wr.strb != records[addr].strb) begin
+              fail($sformatf("strobes at %h: %h, want %h", addr, st_wr.strb, records[addr].strb));
+            end
+            for (int b = 0; b < 64; b++) begin
+              if (records[addr].strb[b] && st_wr.data[b*8+:8] != records[addr].data[b*8+:8]) begin
+                fail($sformatf(
+                     "byte %0d at %h: %h, want %h",
+                     b,
+                     addr,
+                     st_wr.data[b*8+:8],
+                     records[addr].data[b*8+:8]
+                     ));
+              end
+            end
+            beats_checked++;
+          end
+          if (wr_pos == r.beats - 1) begin
+            wr_pos = 0;
+            r.due  = cycle + longint'($urandom_range(lat_max, lat_min));
+            if ($urandom_range(999) < wr_err_pct) begin
+              r.err = ($urandom_range(1) == 0) ? DE_WINDOW : DE_BUS;
+            end
+            resp_queue.push_back(r);
+            void'(wr_queue.pop_front());
+          end else begin
+            wr_pos++;
+          end
+        end
+      end
+      if (resp_queue.size() != 0 && resp_queue[0].due <= cycle && $urandom_range(1) == 0) begin
+        mem_req_t r;
+        r = resp_queue.pop_front();
+        st_wr.resp_valid <= 1'b1;
+        st_wr.resp_err   <= r.err;
+        steps[r.step_id].writes_open--;
+        if (r.err != DE_OK) begin
+          note_error(r.step_id, r.err);
+        end
+      end
+    end
+  end
+
+  // Scheduler model
+  int sched_left;
+
+  task automatic make_step(output step_t st, input int id);
+    int limit;
+    st.id = id;
+    st.ltype = layer_type_e'(big_steps ? 0 : $urandom_range(3));
+    limit = MAX_COLS / LANES;
+    if (big_steps) begin
+      st.cells = MAX_COLS;
+    end else begin
+      st.cells = LANES * $urandom_range(1, (limit > 8) ? 8 : limit);
+    end
+    st.proj = (st.ltype == LT_PLSTM) ? LANES * $urandom_range(1, (limit > 8) ? 8 : limit) : 0;
+    st.gappy = gappy_steps && ($urandom_range(1) == 0);
+    st.h_addr = 64'h10_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
+    st.out_addr = 64'h20_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
+    st.c_addr = 64'h30_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
+    for (int s = 0; s < STREAMS; s++) begin
+      st.active_mask[s] = ($urandom_range(3) != 0);
+      st.zero_mask[s]   = ($urandom_range(2) == 0);
+    end
+    if ($urandom_range(3) == 0) begin
+      st.zero_mask = '0;
+    end
+    if ($urandom_range(3) == 0) begin
+      st.active_mask = '1;
+    end
+    st.kill_at = ($urandom_range(99) < kill_pct) ? $urandom_range(800) : -1;
+    st.killed = -1;
+    st.first_err = -1;
+    st.err_status = ST_OK;
+    st.done = -1;
+    st.cells_seen = 0;
+    st.cols_sent = 0;
+    st.writes_open = 0;
+    st.records = 0;
+    st.served = -1;
+    st.late_writes = 0;
+  endtask
+
+  always @(posedge clk) begin
+    step.cmd_valid  <= 1'b0;
+    step.kill_valid <= 1'b0;
+    if (!rst_n) begin
+      sched_queue.delete();
+      tag_busy = '0;
+    end else begin
+      if (step.done_valid) begin
+        int id;
+        status_e want;
+        if (sched_queue.size() == 0) begin
+          fail("done with no step in flight");
+        end else begin
+          id = sched_queue.pop_front();
+          steps[id].done = cycle;
+          if (step.done_tag != steps[id].tag) begin
+            fail($sformatf("done tag %0d, expected %0d", step.done_tag, steps[id].tag));
+          end
+          // A kill in the cycle the report is decided, or later, is ignored
+          if (steps[id].killed > cycle - 3) begin
+            steps[id].killed = -1;
+          end
+          if (steps[id].first_err >= 0 &&
+              (steps[id].killed < 0 || steps[id].first_err <= steps[id].killed)) begin
+            want = steps[id].err_status;
+          end else if (steps[id].killed >= 0) begin
+            want = ST_ABORTED;
+          end else begin
+            want = ST_OK;
+          end
+          if (step.done_status != want) begin
+            fail($sformatf("step %0d done status %0d, expected %0d", id, step.done_status, want));
+          end
+          if (steps[id].writes_open != 0) begin
+            fail($sformatf("step %0d done with %0d writes unanswered", id, steps[id].writes_open));
+          end
+          if (want == ST_OK) begin
+            ok_steps++;
+            if (steps[id].ltype != LT_FC && steps[id].cells_seen != steps[id].cells) begin
+              fail($sformatf(
+                   "step %0d done after %0d of %0d cell records",
+                   id,
+                   steps[id].cells_seen,
+                   steps[id].cells
+                   ));
+            end
+            foreach (records[a]) begin
+              if (records[a].step_id == id && !records[a].written) begin
+                fail($sformatf("step %0d done without writing %h", id, a));
+                break;
+              end
+            end
+          end else if (want == ST_ABORTED) begin
+            aborted_steps++;
+            // Only a request already chosen before the kill may still go out
+            if (steps[id].late_writes > 1) begin
+              fail($sformatf("step %0d wrote %0d requests after its kill", id, steps[id].late_writes
+                   ));
+            end
+          end else begin
+            failed_steps++;
+          end
+          forget_records(id);
+          tag_busy[steps[id].tag] = 1'b0;
+          done_count++;
+        end
+      end
+
+      for (int i = 0; i < sched_queue.size(); i++) begin
+        int id;
+        id = sched_queue[i];
+        if (steps[id].kill_at >= 0 && steps[id].killed < 0 &&
+            cycle >= steps[id].sent + steps[id].kill_at) begin
+          step.kill_valid <= 1'b1;
+          step.kill_tag   <= steps[id].tag;
+          steps[id].killed = cycle;
+          break;
+        end
+      end
+
+      if (sched_left > 0 && step.cmd_ready && !step.cmd_valid && $urandom_range(3) != 0) begin
+        int tag;
+        tag = -1;
+        for (int t = 0; t < 4; t++) begin
+          if (!tag_busy[t] && tag < 0) begin
+            tag = t;
+          end
+        end
+        if (tag >= 0) begin
+          step_t st;
+          make_step(st, step_count);
+          st.tag = TAG_W'(tag);
+          st.sent = cycle + 1;
+          steps[step_count] = st;
+          tag_busy[tag] = 1'b1;
+          step.cmd_valid <= 1'b1;
+          step.cmd <= '0;
+          step.cmd.tag <= st.tag;
+          step.cmd.tenant <= TENANT_W'(st.id);
+          step.cmd.slot <= SLOT_W'(st.id >> TENANT_W);
+          step.cmd.ltype <= st.ltype;
+          step.cmd.cells <= DIM_W'(st.cells);
+          step.cmd.proj <= DIM_W'(st.proj);
+          step.cmd.rec_width <= DIM_W'((st.ltype == LT_PLSTM) ? st.proj :
+                                       (st.ltype == LT_FC) ? 0 : st.cells);
+          step.cmd.h_addr <= AXI_ADDR_W'(st.h_addr);
+          step.cmd.out_addr <= AXI_ADDR_W'(st.out_addr);
+          step.cmd.c_addr <= AXI_ADDR_W'(st.c_addr);
+          step.cmd.active_mask <= st.active_mask;
+          step.cmd.zero_mask <= st.zero_mask;
+          sched_queue.push_back(step_count);
+          cs_queue.push_back(step_count);
+          col_queue.push_back(step_count);
+          step_count++;
+          sched_left--;
+        end
+      end
+    end
+  end
+
+  // Cell-record sink: cell order, chunk order, zero mask
+
+  always @(posedge clk) begin
+    cstate.ready <= ($urandom_range(99) < sink_pct);
+    if (!rst_n) begin
+      cs_queue.delete();
+      cs_chunk = 0;
+    end else begin
+      // Steps without records, and dead steps, drop out of the expected order
+      while (cs_queue.size() != 0 && (steps[cs_queue[0]].ltype == LT_FC || (step_dead(
+          cs_queue[0]
+      ) && !(cstate.valid && cstate.tag == steps[cs_queue[0]].tag)))) begin
+        void'(cs_queue.pop_front());
+        cs_chunk = 0;
+      end
+      if (cstate.valid && cstate.ready) begin
+        int id;
+        if (cs_queue.size() == 0 || cstate.tag != steps[cs_queue[0]].tag) begin
+          // The last records of a step that was just killed or failed may still pass
+          if (!dead_tag(cstate.tag)) begin
+            for (int i = 0; i < step_count; i++) begin
+              $display("step %0d tag %0d type %0d cells %0d seen %0d sent %0d done %0d", i,
+                       steps[i].tag, steps[i].ltype, steps[i].cells, steps[i].cells_seen,
+                       steps[i].sent, steps[i].done);
+            end
+            fail($sformatf(
+                 "cell record of an unexpected step: tag %0d cell %0d, expected step %0d",
+                 cstate.tag,
+                 cstate.cell_index,
+                 (cs_queue.size() != 0) ? cs_queue[0] : -1
+                 ));
+          end
+        end else begin
+          id = cs_queue[0];
+          if (int'(cstate.cell_index) != (steps[id].cells_seen % MAX_COLS) ||
+              int'(cstate.chunk) != cs_chunk) begin
+            fail($sformatf(
+                 "step %0d record %0d chunk %0d, expected %0d chunk %0d",
+                 id,
+                 cstate.cell_index,
+                 cstate.chunk,
+                 steps[id].cells_seen,
+                 cs_chunk
+                 ));
+          end
+          for (int lane = 0; lane < ACT_LANES; lane++) begin
+            int s;
+            logic [15:0] want;
+            s = cs_chunk * ACT_LANES + lane;
+            want = steps[id].zero_mask[s] ? 16'h0 :
+                cell_value(steps[id].c_addr, steps[id].cells_seen, s);
+            if (cstate.value[lane] != want) begin
+              fail($sformatf(
+                   "step %0d cell %0d stream %0d: %h, want %h",
+                   id,
+                   steps[id].cells_seen,
+                   s,
+                   cstate.value[lane],
+                   want
+                   ));
+            end
+          end
+          chunks_checked++;
+          if (cs_chunk == ACT_CHUNKS - 1) begin
+            cs_chunk = 0;
+            steps[id].cells_seen++;
+            if (steps[id].cells_seen == steps[id].cells) begin
+              steps[id].served = cycle;
+              void'(cs_queue.pop_front());
+            end
+          end else begin
+            cs_chunk++;
+          end
+        end
+      end
+    end
+  end
+
+  // Column source: a gate cell waits for its cell record
+
+  task automatic expect_record(int id, longint addr, logic [AXI_DATA_W-1:0] data,
+                               logic [AXI_STRB_W-1:0] strb);
+    if (records.exists(addr)) begin
+      fail($sformatf("test bug: record %h generated twice", addr));
+    end
+    records[addr] = '{step_id: id, data: data, strb: strb, written: 0};
+    steps[id].records++;
+  endtask
+
+  task automatic send_column(int id, int number, bit wr_h, bit wr_out, bit wr_c, bit last);
+    logic [STREAMS-1:0][  W8_W-1:0] h;
+    logic [STREAMS-1:0][CELL_W-1:0] c;
+    for (int s = 0; s < STREAMS; s++) begin
+      h[s] = W8_W'($urandom());
+      c[s] = CELL_W'($urandom());
+    end
+    col.valid <= 1'b1;
+    col.tag <= steps[id].tag;
+    col.col <= ROW_W'(number);
+    col.wr_h <= wr_h;
+    col.wr_out <= wr_out;
+    col.wr_c <= wr_c;
+    col.last <= last;
+    col.h <= h;
+    col.c <= c;
+    pending_col = '{id, number, wr_h, wr_out, wr_c};
+    pending_h   = h;
+    pending_c   = c;
+  endtask
+
+
+  // Record images the accepted column should produce
+  task automatic expect_column();
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    int id;
+    id   = pending_col.id;
+    data = '0;
+    strb = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      data[s*8+:8] = pending_h[s];
+      strb[s] = steps[id].active_mask[s];
+    end
+    if (pending_col.wr_h) begin
+      expect_record(id, steps[id].h_addr + 64 * pending_col.number, data, strb);
+    end
+    if (pending_col.wr_out) begin
+      expect_record(id, steps[id].out_addr + 64 * pending_col.number, data, strb);
+    end
+    if (pending_col.wr_c) begin
+      for (int half = 0; half < 2; half++) begin
+        data = '0;
+        strb = '0;
+        for (int i = 0; i < 32; i++) begin
+          if (32 * half + i < STREAMS) begin
+            data[i*16+:16] = pending_c[32*half+i];
+            strb[2*i] = steps[id].active_mask[32*half+i];
+            strb[2*i+1] = steps[id].active_mask[32*half+i];
+          end
+        end
+        expect_record(id, steps[id].c_addr + 128 * pending_col.number + 64 * half, data, strb);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      col.valid <= 1'b0;
+      col_queue.delete();
+      col_index  = 0;
+      col_number = 0;
+    end else begin
+      if (col.valid && col.ready) begin
+        if (steps[pending_col.id].done < 0) begin
+          expect_column();
+        end
+        col.valid <= 1'b0;
+      end
+      if (!col.valid || col.ready) begin
+        while (col_queue.size() != 0 && step_dead(
+            col_queue[0]
+        )) begin
+          void'(col_queue.pop_front());
+          col_index  = 0;
+          col_number = 0;
+        end
+        if (col_queue.size() != 0 && $urandom_range(99) < col_pct) begin
+          int id;
+          int total;
+          bit gate_cell;
+          id = col_queue[0];
+          gate_cell = (steps[id].ltype != LT_FC) && (col_index < steps[id].cells);
+          total = (steps[id].ltype == LT_PLSTM) ? steps[id].cells + steps[id].proj :
+              steps[id].cells;
+          if (!gate_cell || steps[id].cells_seen > col_index) begin
+            bit last;
+            last = (col_index == total - 1);
+            case (steps[id].ltype)
+              LT_FC:   send_column(id, col_number, 0, 1, 0, last);
+              LT_PLSTM: begin
+                if (gate_cell) begin
+                  send_column(id, col_number, 0, 0, 1, last);
+                end else begin
+                  send_column(id, col_number, 1, 1, 0, last);
+                end
+              end
+              default: send_column(id, col_number, 1, 1, 1, last);
+            endcase
+            col_index++;
+            col_number++;
+            if (steps[id].ltype == LT_PLSTM && col_index == steps[id].cells) begin
+              col_number = 0;
+            end
+            // Gappy steps skip a column now and then to force early flushes
+            if (steps[id].gappy && $urandom_range(4) == 0) begin
+              col_number++;
+            end
+            if (last) begin
+              void'(col_queue.pop_front());
+              col_index  = 0;
+              col_number = 0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic run_steps(int count);
+    sched_left = count;
+    while (sched_left > 0 || done_count < step_count) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG) begin
+        $fatal(1, "watchdog: %0d of %0d steps done", done_count, step_count);
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic set_knobs(int ready, int beat, int lmin, int lmax, int rd_err, int wr_err,
+                           int kill);
+    ready_pct = ready;
+    beat_pct = beat;
+    lat_min = lmin;
+    lat_max = lmax;
+    rd_err_pct = rd_err;
+    wr_err_pct = wr_err;
+    kill_pct = kill;
+  endtask
+
+  longint big_start;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    step.cmd_valid = 1'b0;
+    step.kill_valid = 1'b0;
+    col.valid = 1'b0;
+    st_rd.beat_valid = 1'b0;
+    st_wr.resp_valid = 1'b0;
+    col_pct = 60;
+    sink_pct = 70;
+    gappy_steps = 0;
+    big_steps = 0;
+    set_knobs(70, 70, 4, 80, 0, 0, 0);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Mixed steps, random latency and back-pressure
+    run_steps(60);
+
+    // Columns with gaps
+    gappy_steps = 1;
+    run_steps(30);
+    gappy_steps = 0;
+
+    // Read errors, then write errors, with kills
+    set_knobs(70, 70, 4, 150, 40, 0, 25);
+    run_steps(50);
+    set_knobs(70, 70, 4, 150, 0, 30, 25);
+    run_steps(50);
+
+    // Full-size recurrent step at a latency of 256 cycles, fast consumers
+    set_knobs(100, 100, 256, 256, 0, 0, 0);
+    col_pct   = 100;
+    sink_pct  = 100;
+    big_steps = 1;
+    big_start = cycle;
+    run_steps(1);
+    big_steps = 0;
+    $display("recurrent step of %0d cells at latency 256: records in %0d cycles, done in %0d",
+             MAX_COLS, steps[step_count-1].served - big_start,
+             steps[step_count-1].done - big_start);
+    if (steps[step_count-1].served - big_start > MAX_COLS * ACT_CHUNKS * 4 + 600) begin
+      fail("cell records not kept up with one cell per ACT_CHUNKS * 4 cycles");
+    end
+    col_pct  = 60;
+    sink_pct = 70;
+
+    // Reset in mid-traffic, then carry on
+    set_knobs(70, 70, 4, 80, 0, 0, 0);
+    sched_left = 6;
+    repeat (800) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    sched_left = 0;
+    done_count = step_count;
+    records.delete();
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    run_steps(30);
+
+    if (ok_steps < 100 || aborted_steps == 0 || failed_steps < 4 || full_bursts < 50 ||
+        chunks_checked < 1000) begin
+      fail($sformatf(
+           "too little coverage: ok %0d aborted %0d failed %0d bursts %0d chunks %0d",
+           ok_steps,
+           aborted_steps,
+           failed_steps,
+           full_bursts,
+           chunks_checked
+           ));
+    end
+    $display("steps ok %0d, aborted %0d, failed %0d; beats %0d, 16-beat bursts %0d, chunks %0d",
+             ok_steps, aborted_steps, failed_steps, beats_checked, full_bursts, chunks_checked);
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS state");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+// State manager unit test at the pnr size
+module tb_state_pnr;
+  tb_state u_tb ();
+endmodule
