@@ -1,0 +1,524 @@
+// Cell update. We keep i, f and g (or the GRU z) of the current cell as their rows
+// arrive, and when the cell's last gate row comes in we join each of its chunks with
+// the previous cell value from the state manager and send it down one fixed-length
+// pipeline: the new cell value, tanh of it, h and its output requantization.
+// Projection and FC rows take the same pipeline as 1.0 times their value, so every
+// column is finished in row order. Columns are assembled in two buffers, and a full
+// pair stalls the pipeline through a registered enable.
+module bnp_cell
+  import bnp_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          bnp_step_if.unit   step,
+          bnp_gate_if.sink   gate,
+          bnp_cstate_if.sink cstate,
+          bnp_col_if.source  col,
+          bnp_mwr_if.source  mwr
+);
+
+  localparam int RQ_LATENCY = 5;
+  localparam int FN_LATENCY = 5;
+  localparam int ST_PROD = 1;
+  localparam int ST_SUM = ST_PROD + 1;
+  localparam int ST_ROUND = ST_SUM + 1;
+  localparam int ST_CELL = ST_ROUND + 1;
+  localparam int ST_TANH_IN = ST_CELL + 1;
+  localparam int ST_TANH = ST_TANH_IN + FN_LATENCY;
+  localparam int ST_OPROD = ST_TANH + 1;
+  localparam int ST_HQ = ST_OPROD + 1;
+  localparam int ST_SCALED = ST_HQ + RQ_LATENCY;
+  localparam int STAGES = ST_SCALED + 1;
+  localparam int PROD_W = 2 * CELL_W;
+  localparam int SUM_W = PROD_W + 3;
+  localparam int C_SHIFT = 17;
+  localparam int Q_W = SUM_W - C_SHIFT;
+  localparam int H_SHIFT = ACT_OUT_FRAC;
+  localparam int HQ_W = PROD_W - H_SHIFT;
+  localparam logic [CHUNK_W-1:0] LAST_CHUNK = CHUNK_W'(ACT_CHUNKS - 1);
+  localparam logic signed [CELL_W-1:0] CELL_MAX = (1 <<< (CELL_W - 1)) - 1;
+  localparam logic signed [CELL_W-1:0] CELL_MIN = -CELL_MAX - 1;
+  localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
+  localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
+
+  typedef enum logic [1:0] {
+    CMD_EMPTY,
+    CMD_LIVE,
+    CMD_FINISHED,
+    CMD_KILLED
+  } cmd_state_e;
+
+  typedef struct packed {
+    layer_type_e ltype;
+    requant_t out_rq;
+  } cell_params_t;
+
+  typedef struct packed {
+    cmd_state_e state;
+    logic [TAG_W-1:0] tag;
+    cell_params_t params;
+  } cell_cmd_t;
+
+  typedef enum logic [1:0] {
+    IN_DROP,
+    IN_GATHER,
+    IN_FINAL,
+    IN_LINEAR
+  } intake_e;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    logic [ROW_W-1:0] col;
+    logic [CHUNK_W-1:0] chunk;
+    logic from_hq;
+    logic [MULT_W-1:0] out_mult;
+    logic [SHIFT_W-1:0] out_shift;
+    logic wr_h;
+    logic wr_out;
+    logic wr_c;
+    logic last;
+    logic to_mwr;
+  } item_t;
+
+  typedef struct packed {
+    logic full;
+    logic [TAG_W-1:0] tag;
+    logic [ROW_W-1:0] col;
+    logic wr_h;
+    logic wr_out;
+    logic wr_c;
+    logic last;
+    logic to_mwr;
+    logic mwr_last;
+  } column_t;
+
+  logic enable_q;
+
+  // Command queue
+  cell_cmd_t [1:0] queue_q;
+  cell_cmd_t [1:0] queue_event;
+  cell_cmd_t [1:0] queue_next;
+  logic finish_valid;
+  logic [TAG_W-1:0] finish_tag;
+  logic report;
+
+  assign step.cmd_ready = queue_q[1].state == CMD_EMPTY;
+  assign report = queue_q[0].state == CMD_FINISHED || queue_q[0].state == CMD_KILLED;
+
+  always_comb begin
+    queue_event = queue_q;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (step.kill_valid && queue_q[entry].tag == step.kill_tag &&
+          (queue_q[entry].state == CMD_LIVE || queue_q[entry].state == CMD_FINISHED)) begin
+        queue_event[entry].state = CMD_KILLED;
+      end else if (finish_valid && queue_q[entry].tag == finish_tag &&
+                   queue_q[entry].state == CMD_LIVE) begin
+        queue_event[entry].state = CMD_FINISHED;
+      end
+    end
+
+    queue_next = queue_event;
+    if (report) begin
+      queue_next[0] = queue_event[1];
+      queue_next[1].state = CMD_EMPTY;
+    end
+
+    if (step.cmd_valid) begin
+      if (queue_next[0].state == CMD_EMPTY) begin
+        queue_next[0].state = CMD_LIVE;
+        queue_next[0].tag = step.cmd.tag;
+        queue_next[0].params.ltype = step.cmd.ltype;
+        queue_next[0].params.out_rq = step.cmd.out_rq;
+      end else begin
+        queue_next[1].state = CMD_LIVE;
+        queue_next[1].tag = step.cmd.tag;
+        queue_next[1].params.ltype = step.cmd.ltype;
+        queue_next[1].params.out_rq = step.cmd.out_rq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_q <= '0;
+      step.done_valid <= 1'b0;
+      step.done_tag <= '0;
+      step.done_status <= ST_OK;
+    end else begin
+      queue_q <= queue_next;
+      step.done_valid <= report;
+      step.done_tag <= queue_q[0].tag;
+      step.done_status <= queue_event[0].state == CMD_KILLED ? ST_ABORTED : ST_OK;
+    end
+  end
+
+  // Tag lookups
+  function automatic logic tag_live(input cell_cmd_t [1:0] queue, input logic [TAG_W-1:0] tag);
+    return (queue[0].state == CMD_LIVE && queue[0].tag == tag) ||
+        (queue[1].state == CMD_LIVE && queue[1].tag == tag);
+  endfunction
+
+  logic gate_live;
+  logic cstate_live;
+  cell_params_t gate_cmd;
+
+  assign gate_live = tag_live(
+      queue_q, gate.meta.tag
+  ) && !(step.kill_valid && step.kill_tag == gate.meta.tag);
+  assign cstate_live = tag_live(
+      queue_q, cstate.tag
+  ) && !(step.kill_valid && step.kill_tag == cstate.tag);
+  assign gate_cmd = (queue_q[0].state == CMD_LIVE && queue_q[0].tag == gate.meta.tag) ?
+      queue_q[0].params : queue_q[1].params;
+
+  // Intake
+  intake_e intake;
+  logic cstate_match;
+  logic take;
+  logic is_gru;
+  logic is_plstm;
+
+  assign is_gru   = gate_cmd.ltype == LT_GRU;
+  assign is_plstm = gate_cmd.ltype == LT_PLSTM;
+
+  always_comb begin
+    if (!gate_live) begin
+      intake = IN_DROP;
+    end else if (gate.meta.kind != RK_GATE) begin
+      intake = IN_LINEAR;
+    end else if (is_gru) begin
+      intake = gate.meta.gate == GATE_N ? IN_FINAL : gate.meta.gate == GATE_R ? IN_DROP : IN_GATHER;
+    end else begin
+      intake = gate.meta.gate == GATE_O ? IN_FINAL : IN_GATHER;
+    end
+  end
+
+  assign cstate_match = cstate.valid && cstate_live && cstate.tag == gate.meta.tag;
+  assign take = gate.valid && enable_q &&
+      (intake == IN_LINEAR || (intake == IN_FINAL && cstate_match));
+  assign gate.ready = take || intake == IN_DROP || intake == IN_GATHER;
+  assign cstate.ready = (take && intake == IN_FINAL) || (cstate.valid && !cstate_live);
+
+  // Gathered gates: a = i (GRU 1 - z), b = f (GRU z), g = g
+  logic [ACT_CHUNKS-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] slot_a;
+  logic [ACT_CHUNKS-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] slot_b;
+  logic [ACT_CHUNKS-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] slot_g;
+
+  always_ff @(posedge clk) begin
+    if (gate.valid && intake == IN_GATHER) begin
+      for (int lane = 0; lane < ACT_LANES; lane++) begin
+        if (is_gru) begin
+          slot_b[gate.chunk][lane] <= gate.value[lane];
+          slot_a[gate.chunk][lane] <= ACT_OUT_W'(ACT_ONE) - gate.value[lane];
+        end else if (gate.meta.gate == GATE_I) begin
+          slot_a[gate.chunk][lane] <= gate.value[lane];
+        end else if (gate.meta.gate == GATE_F) begin
+          slot_b[gate.chunk][lane] <= gate.value[lane];
+        end else begin
+          slot_g[gate.chunk][lane] <= gate.value[lane];
+        end
+      end
+    end
+  end
+
+  // Item pipeline
+  item_t take_item;
+  item_t [STAGES-1:0] item_q;
+  item_t [STAGES-1:0] item_next;
+
+  always_comb begin
+    take_item = '0;
+    take_item.valid = take;
+    take_item.tag = gate.meta.tag;
+    take_item.col = gate.meta.index;
+    take_item.chunk = gate.chunk;
+    take_item.out_mult = gate_cmd.out_rq.mult;
+    take_item.out_shift = gate_cmd.out_rq.shift;
+    take_item.last = gate.meta.last;
+    if (intake == IN_LINEAR) begin
+      take_item.out_mult = MULT_W'(1);
+      take_item.out_shift = '0;
+      take_item.wr_out = 1'b1;
+      take_item.wr_h = gate.meta.kind == RK_PROJ;
+    end else if (is_plstm) begin
+      take_item.from_hq = 1'b1;
+      take_item.wr_c = 1'b1;
+      take_item.to_mwr = 1'b1;
+    end else begin
+      take_item.from_hq = !is_gru;
+      take_item.wr_h = 1'b1;
+      take_item.wr_out = 1'b1;
+      take_item.wr_c = 1'b1;
+    end
+  end
+
+  always_comb begin
+    item_next = item_q;
+    if (enable_q) begin
+      item_next[0] = take_item;
+      for (int stage = 1; stage < STAGES; stage++) begin
+        item_next[stage] = item_q[stage-1];
+      end
+    end
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (step.kill_valid && item_next[stage].tag == step.kill_tag) begin
+        item_next[stage].valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      item_q <= '0;
+    end else begin
+      item_q <= item_next;
+    end
+  end
+
+  // Column buffers
+  column_t [1:0] column_q;
+  column_t [1:0] column_next;
+  logic [1:0][STREAMS-1:0][W8_W-1:0] column_h;
+  logic [1:0][STREAMS-1:0][CELL_W-1:0] column_c;
+  logic write_sel_q;
+  logic write_sel_next;
+  logic read_sel_q;
+  logic read_sel_next;
+  logic [ACT_LANES-1:0][W8_W-1:0] h_out;
+  logic [ACT_LANES-1:0][CELL_W-1:0] c_out;
+  logic column_write;
+  logic column_done;
+  logic column_send;
+  logic mwr_valid_q;
+  logic mwr_sel_q;
+
+  // Lanes
+  for (genvar lane = 0; lane < ACT_LANES; lane++) begin : g_lane
+    logic signed [CELL_W-1:0] left_0;
+    logic signed [CELL_W-1:0] right_0;
+    logic signed [CELL_W-1:0] scale_0;
+    logic signed [CELL_W-1:0] term_0;
+    logic signed [CELL_W-1:0] out_gate_delay[ST_TANH+1];
+    logic signed [PROD_W-1:0] left_1;
+    logic signed [PROD_W-1:0] right_1;
+    logic signed [SUM_W-1:0] sum_2;
+    logic signed [CELL_W-1:0] quotient_3;
+    logic round_up_3;
+    logic high_3;
+    logic low_3;
+    logic signed [CELL_W-1:0] cell_delay[ST_CELL:ST_SCALED];
+    logic signed [ACT_IN_W-1:0] tanh_in_5;
+    logic signed [ACT_OUT_W-1:0] tanh_out;
+    logic signed [PROD_W-1:0] hm_11;
+    logic signed [HQ_W-1:0] hq_12;
+    logic signed [ACC_W-1:0] scale_in;
+    logic signed [MID_W-1:0] scaled;
+    logic signed [SUM_W-1:0] sum;
+    logic signed [Q_W-1:0] quotient;
+    logic signed [HQ_W-1:0] hq_quotient;
+
+    // Operands: c = 8 * b * prev + a * g, or 1.0 * value for linear rows
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        if (intake == IN_LINEAR) begin
+          left_0  <= CELL_W'(ACT_ONE);
+          right_0 <= gate.value[lane];
+          scale_0 <= '0;
+          term_0  <= '0;
+        end else begin
+          left_0  <= slot_b[gate.chunk][lane];
+          right_0 <= cstate.value[lane];
+          scale_0 <= slot_a[gate.chunk][lane];
+          term_0  <= is_gru ? gate.value[lane] : slot_g[gate.chunk][lane];
+        end
+        out_gate_delay[0] <= gate.value[lane];
+        for (int stage = 1; stage <= ST_TANH; stage++) begin
+          out_gate_delay[stage] <= out_gate_delay[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        left_1  <= left_0 * right_0;
+        right_1 <= scale_0 * term_0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        sum_2 <= (SUM_W'(left_1) <<< 3) + SUM_W'(right_1);
+      end
+    end
+
+    // Round by 2^17 to nearest even and saturate to the cell format
+    assign sum = sum_2;
+    assign quotient = Q_W'(sum >>> C_SHIFT);
+
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        quotient_3 <= CELL_W'(quotient);
+        round_up_3 <= sum[C_SHIFT-1] && ((|sum[C_SHIFT-2:0]) || sum[C_SHIFT]);
+        high_3 <= quotient >= Q_W'(CELL_MAX);
+        low_3 <= quotient < Q_W'(CELL_MIN);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        if (high_3) begin
+          cell_delay[ST_CELL] <= CELL_MAX;
+        end else if (low_3) begin
+          cell_delay[ST_CELL] <= CELL_MIN;
+        end else begin
+          cell_delay[ST_CELL] <= quotient_3 + CELL_W'(round_up_3);
+        end
+        for (int stage = ST_CELL + 1; stage <= ST_SCALED; stage++) begin
+          cell_delay[stage] <= cell_delay[stage-1];
+        end
+      end
+    end
+
+    // tanh(satA(2c))
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        if (cell_delay[ST_CELL] > CELL_W'(ACT_MAX >>> 1)) begin
+          tanh_in_5 <= ACT_MAX;
+        end else if (cell_delay[ST_CELL] < -CELL_W'(ACT_MAX >>> 1)) begin
+          tanh_in_5 <= -ACT_MAX;
+        end else begin
+          tanh_in_5 <= ACT_IN_W'(cell_delay[ST_CELL] <<< 1);
+        end
+      end
+    end
+
+    bnp_act_fn u_tanh (
+        .clk(clk),
+        .enable(enable_q),
+        .tanh_sel(1'b1),
+        .a(tanh_in_5),
+        .y(tanh_out)
+    );
+
+    // hq = rq(o * tc, 1, 14)
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        hm_11 <= out_gate_delay[ST_TANH] * tanh_out;
+      end
+    end
+
+    assign hq_quotient = HQ_W'(hm_11 >>> H_SHIFT);
+
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        hq_12 <= hq_quotient + HQ_W'(hm_11[H_SHIFT-1] && ((|hm_11[H_SHIFT-2:0]) || hm_11[H_SHIFT]));
+      end
+    end
+
+    // h = sat8(rq(hq or c, M_out, S_out))
+    assign scale_in = item_q[ST_HQ].from_hq ? ACC_W'(hq_12) : ACC_W'(cell_delay[ST_HQ]);
+
+    bnp_act_rq u_rq_out (
+        .clk(clk),
+        .enable(enable_q),
+        .value(scale_in),
+        .mult(item_q[ST_HQ].out_mult),
+        .shift(item_q[ST_HQ].out_shift),
+        .result(scaled)
+    );
+
+    assign h_out[lane] = scaled > MID_W'(INT8_MAX) ? INT8_MAX :
+        scaled < -MID_W'(INT8_MAX) - 1 ? -INT8_MAX - 1 : W8_W'(scaled);
+    assign c_out[lane] = cell_delay[ST_SCALED];
+  end
+
+  // Column assembly
+  assign column_write = enable_q && item_q[ST_SCALED].valid;
+  assign column_done  = column_write && item_q[ST_SCALED].chunk == LAST_CHUNK;
+  assign column_send  = col.valid && col.ready;
+
+  always_comb begin
+    column_next = column_q;
+    write_sel_next = write_sel_q;
+    read_sel_next = read_sel_q;
+
+    if (column_write && item_q[ST_SCALED].chunk == '0) begin
+      column_next[write_sel_q].tag = item_q[ST_SCALED].tag;
+      column_next[write_sel_q].col = item_q[ST_SCALED].col;
+      column_next[write_sel_q].wr_h = item_q[ST_SCALED].wr_h;
+      column_next[write_sel_q].wr_out = item_q[ST_SCALED].wr_out;
+      column_next[write_sel_q].wr_c = item_q[ST_SCALED].wr_c;
+      column_next[write_sel_q].last = item_q[ST_SCALED].last && !item_q[ST_SCALED].to_mwr;
+      column_next[write_sel_q].to_mwr = item_q[ST_SCALED].to_mwr;
+      column_next[write_sel_q].mwr_last = item_q[ST_SCALED].last && item_q[ST_SCALED].to_mwr;
+    end
+    if (column_done) begin
+      column_next[write_sel_q].full = 1'b1;
+      write_sel_next = !write_sel_q;
+    end
+    if (column_send) begin
+      column_next[read_sel_q].full = 1'b0;
+      read_sel_next = !read_sel_q;
+    end
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      if (step.kill_valid && column_next[buffer].tag == step.kill_tag) begin
+        column_next[buffer].full = 1'b0;
+      end
+    end
+
+    // A column killed while waiting leaves the other buffer first in line
+    if (!column_next[read_sel_next].full && column_next[!read_sel_next].full) begin
+      read_sel_next = !read_sel_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_q <= '0;
+      write_sel_q <= 1'b0;
+      read_sel_q <= 1'b0;
+      enable_q <= 1'b1;
+      mwr_valid_q <= 1'b0;
+      mwr_sel_q <= 1'b0;
+    end else begin
+      column_q <= column_next;
+      write_sel_q <= write_sel_next;
+      read_sel_q <= read_sel_next;
+      enable_q <= !column_next[write_sel_next].full;
+      mwr_valid_q <= column_done && item_q[ST_SCALED].to_mwr &&
+          !(step.kill_valid && step.kill_tag == item_q[ST_SCALED].tag);
+      mwr_sel_q <= write_sel_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (column_write) begin
+      for (int lane = 0; lane < ACT_LANES; lane++) begin
+        column_h[write_sel_q][int'(item_q[ST_SCALED].chunk)*ACT_LANES+lane] <= h_out[lane];
+        column_c[write_sel_q][int'(item_q[ST_SCALED].chunk)*ACT_LANES+lane] <= c_out[lane];
+      end
+    end
+  end
+
+  assign col.valid = column_q[read_sel_q].full;
+  assign col.tag = column_q[read_sel_q].tag;
+  assign col.col = column_q[read_sel_q].col;
+  assign col.wr_h = column_q[read_sel_q].wr_h;
+  assign col.wr_out = column_q[read_sel_q].wr_out;
+  assign col.wr_c = column_q[read_sel_q].wr_c;
+  assign col.last = column_q[read_sel_q].last;
+  assign col.h = column_h[read_sel_q];
+  assign col.c = column_c[read_sel_q];
+
+  assign finish_valid = column_send && col.last;
+  assign finish_tag = col.tag;
+
+  // m_t leaves the cycle after its column is complete, while the buffer still holds it
+  assign mwr.valid = mwr_valid_q;
+  assign mwr.tag = column_q[mwr_sel_q].tag;
+  assign mwr.col = COL_W'(column_q[mwr_sel_q].col);
+  assign mwr.last = column_q[mwr_sel_q].mwr_last;
+  assign mwr.data = column_h[mwr_sel_q];
+
+endmodule

@@ -1,0 +1,192 @@
+// Protocol and ordering checks of bnp_cell, bound into every instance.
+module bnp_cell_sva
+  import bnp_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           cmd_valid,
+    input logic                           cmd_ready,
+    input logic [  TAG_W-1:0]             cmd_tag,
+    input logic                           done_valid,
+    input logic [  TAG_W-1:0]             done_tag,
+    input logic                           kill_valid,
+    input logic [  TAG_W-1:0]             kill_tag,
+    input logic                           gate_valid,
+    input logic                           gate_ready,
+    input logic [  TAG_W-1:0]             gate_tag,
+    input logic [  ROW_W-1:0]             gate_index,
+    input logic [CHUNK_W-1:0]             gate_chunk,
+    input logic                           cstate_valid,
+    input logic                           cstate_ready,
+    input logic [  TAG_W-1:0]             cstate_tag,
+    input logic [  COL_W-1:0]             cstate_cell,
+    input logic [CHUNK_W-1:0]             cstate_chunk,
+    input logic                           col_valid,
+    input logic                           col_ready,
+    input logic [  TAG_W-1:0]             col_tag,
+    input logic [  ROW_W-1:0]             col_col,
+    input logic                           col_last,
+    input logic                           col_wr_h,
+    input logic                           col_wr_out,
+    input logic                           col_wr_c,
+    input logic [STREAMS-1:0][  W8_W-1:0] col_h,
+    input logic [STREAMS-1:0][CELL_W-1:0] col_c,
+    input logic                           mwr_valid,
+    input logic [  TAG_W-1:0]             mwr_tag,
+    input logic                           mwr_last,
+    input logic                           take,
+    input logic                           final_take,
+    input logic                           enable,
+    input logic                           column_write,
+    input logic                           write_full
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Step protocol
+  logic [1:0][TAG_W-1:0] accepted_tag;
+  logic [1:0] accepted_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_count <= '0;
+      accepted_tag   <= '0;
+    end else begin
+      unique case ({
+        cmd_valid, done_valid
+      })
+        2'b10: begin
+          accepted_tag[accepted_count[0]] <= cmd_tag;
+          accepted_count <= accepted_count + 1'b1;
+        end
+        2'b01: begin
+          accepted_tag[0] <= accepted_tag[1];
+          accepted_count  <= accepted_count - 1'b1;
+        end
+        2'b11: begin
+          if (accepted_count == 2'd1) begin
+            accepted_tag[0] <= cmd_tag;
+          end else begin
+            accepted_tag[0] <= accepted_tag[1];
+            accepted_tag[1] <= cmd_tag;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  a_cmd_only_when_ready :
+  assert property (cmd_valid |-> cmd_ready);
+
+  a_queue_depth :
+  assert property (accepted_count <= 2'd2);
+
+  // The queue frees its entry in the cycle before the report shows
+  a_ready_means_room :
+  assert property (cmd_ready |-> accepted_count < 2'd2 || done_valid);
+
+  a_room_when_empty :
+  assert property (accepted_count == '0 |-> cmd_ready);
+
+  a_done_in_order :
+  assert property (done_valid |-> accepted_count != '0 && done_tag == accepted_tag[0]);
+
+  // The previous cell value joined with a final gate chunk is the one of that chunk
+  a_cstate_matches_gate :
+  assert property (final_take |-> cstate_valid && cstate_ready && cstate_tag == gate_tag
+                   && ROW_W'(cstate_cell) == gate_index && cstate_chunk == gate_chunk);
+
+  a_take_is_transfer :
+  assert property (take |-> gate_valid && gate_ready && enable);
+
+  // Column handshake
+  a_col_held :
+  assert property (col_valid && !col_ready && !(kill_valid && kill_tag == col_tag)
+                   |=> col_valid && $stable(
+      col_tag
+  ) && $stable(
+      col_col
+  ) && $stable(
+      col_last
+  ) && $stable(
+      col_wr_h
+  ) && $stable(
+      col_wr_out
+  ) && $stable(
+      col_wr_c
+  ) && $stable(
+      col_h
+  ) && $stable(
+      col_c
+  ));
+
+  a_col_writes_something :
+  assert property (col_valid |-> col_wr_h || col_wr_out || col_wr_c);
+
+  // A chunk is never written into a buffer still waiting to be sent
+  a_no_overwrite :
+  assert property (column_write |-> !write_full);
+
+  // Nothing of a step follows its last m_t
+  logic [STEP_TAGS-1:0] mwr_closed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mwr_closed <= '0;
+    end else begin
+      if (cmd_valid) begin
+        mwr_closed[cmd_tag] <= 1'b0;
+      end
+      if (mwr_valid && mwr_last) begin
+        mwr_closed[mwr_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_mwr_after_last :
+  assert property (mwr_valid |-> !mwr_closed[mwr_tag]);
+
+endmodule
+
+bind bnp_cell bnp_cell_sva u_cell_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(step.cmd_valid),
+    .cmd_ready(step.cmd_ready),
+    .cmd_tag(step.cmd.tag),
+    .done_valid(step.done_valid),
+    .done_tag(step.done_tag),
+    .kill_valid(step.kill_valid),
+    .kill_tag(step.kill_tag),
+    .gate_valid(gate.valid),
+    .gate_ready(gate.ready),
+    .gate_tag(gate.meta.tag),
+    .gate_index(gate.meta.index),
+    .gate_chunk(gate.chunk),
+    .cstate_valid(cstate.valid),
+    .cstate_ready(cstate.ready),
+    .cstate_tag(cstate.tag),
+    .cstate_cell(cstate.cell_index),
+    .cstate_chunk(cstate.chunk),
+    .col_valid(col.valid),
+    .col_ready(col.ready),
+    .col_tag(col.tag),
+    .col_col(col.col),
+    .col_last(col.last),
+    .col_wr_h(col.wr_h),
+    .col_wr_out(col.wr_out),
+    .col_wr_c(col.wr_c),
+    .col_h(col.h),
+    .col_c(col.c),
+    .mwr_valid(mwr.valid),
+    .mwr_tag(mwr.tag),
+    .mwr_last(mwr.last),
+    .take(take),
+    .final_take(take && intake == IN_FINAL),
+    .enable(enable_q),
+    .column_write(column_write),
+    .write_full(column_q[write_sel_q].full)
+);
