@@ -130,7 +130,7 @@ module bnp_top
       .ring          (ring.host),
       .cpl           (cpl.sink),
       .cpl_wr        (cpl_wr.client),
-      .regs          (counter_reg.host),
+      .reg_bus       (counter_reg.host),
       .ctrl          (ctrl.host),
       .cnt           (cnt.host)
   );
@@ -138,7 +138,7 @@ module bnp_top
   bnp_contain u_contain (
       .clk       (clk),
       .rst_n     (rst_n),
-      .regs      (counter_reg.target),
+      .reg_bus   (counter_reg.target),
       .ctrl      (ctrl.contain),
       .cnt       (cnt.contain),
       .dma_status(dmactl.monitor)

@@ -1,4 +1,5 @@
 rtl/bnp_pkg.sv
+rtl/bnp_fetch_pkg.sv
 rtl/bnp_step_if.sv
 rtl/bnp_dma_rd_if.sv
 rtl/bnp_dma_wr_if.sv
@@ -20,3 +21,20 @@ rtl/bnp_ctrl_if.sv
 rtl/bnp_cnt_if.sv
 rtl/bnp_ram_1p.sv
 rtl/bnp_ram_1r1w.sv
+rtl/bnp_opbuf.sv
+rtl/bnp_state.sv
+rtl/bnp_state_prefetch.sv
+rtl/bnp_state_writer.sv
+rtl/bnp_act_table.sv
+rtl/bnp_act_fn.sv
+rtl/bnp_act_rq.sv
+rtl/bnp_act.sv
+rtl/bnp_cell.sv
+rtl/bnp_fetch_arb.sv
+rtl/bnp_fetch_check.sv
+rtl/bnp_fetch_layer.sv
+rtl/bnp_fetch_table.sv
+rtl/bnp_job_fetch.sv
+rtl/bnp_wdec_req.sv
+rtl/bnp_wdec.sv
+rtl/bnp_mac.sv
