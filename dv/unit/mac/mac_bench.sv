@@ -1,0 +1,518 @@
+// MAC array bench: random groups, operand-buffer model, row sink checked against sums from the spec
+module mac_bench
+  import bnp_pkg::*;
+#(
+    parameter string NAME = "mac"
+);
+
+  localparam int MAX_STEPS = 512;
+
+  typedef logic [STREAMS-1:0][ACC_W-1:0] accs_t;
+  typedef logic [STREAMS-1:0][W8_W-1:0] column_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  bnp_step_if step ();
+  bnp_wgrp_if grp ();
+  bnp_opread_if rd ();
+  bnp_row_if row ();
+
+  bnp_mac u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .grp(grp),
+      .rd(rd),
+      .row(row)
+  );
+
+  // Operand halves, fixed for the whole run
+  column_t opmem[2][LANES][BANK_DEPTH];
+
+  // Steps
+  wgroup_t groups[$];
+  row_meta_t exp_meta[$];
+  accs_t exp_x[$];
+  accs_t exp_h[$];
+  int st_group_start[MAX_STEPS];
+  int st_group_count[MAX_STEPS];
+  int st_gate_groups[MAX_STEPS];
+  int st_row_start[MAX_STEPS];
+  int st_row_count[MAX_STEPS];
+  int st_rows_got[MAX_STEPS];
+  int st_groups_sent[MAX_STEPS];
+  bit st_plstm[MAX_STEPS];
+  bit st_gate_half[MAX_STEPS];
+  bit st_killed[MAX_STEPS];
+  bit st_kill_plan[MAX_STEPS];
+  int st_kill_after[MAX_STEPS];
+  bit st_gate_ended[MAX_STEPS];
+  bit st_proj_ended[MAX_STEPS];
+  longint st_kill_cycle[MAX_STEPS];
+  logic [TAG_W-1:0] st_tag[MAX_STEPS];
+
+  int tag_step[STEP_TAGS];
+  int order[$];
+  int errors = 0;
+  int steps_built = 0;
+  int steps_checked = 0;
+  int rows_checked = 0;
+  int saturations = 0;
+  int killed_steps = 0;
+  int sink_pct = 100;
+  int source_pct = 100;
+  longint cycle = 0;
+  int seed = 1;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic logic [ACC_W-1:0] sat32(input longint value);
+    if (value > longint'(32'h7fff_ffff)) return 32'h7fff_ffff;
+    if (value < -longint'(64'h8000_0000)) return 32'h8000_0000;
+    return value[ACC_W-1:0];
+  endfunction
+
+  // One matrix of random rows, with the sums each row must give
+  function automatic void build_rows(input int sid, input bit proj, input layer_type_e ltype,
+                                     input int rows, input bit half, input int fixed_gpr);
+    for (int r = 0; r < rows; r++) begin
+      int gpr = (fixed_gpr > 0) ? fixed_gpr : $urandom_range(1, 6);
+      int xg = proj ? gpr : $urandom_range(0, gpr);
+      longint sum_x[STREAMS];
+      longint sum_h[STREAMS];
+      logic [ACC_W-1:0] bx, bh;
+      row_meta_t meta;
+      accs_t ax, ah;
+
+      meta = '0;
+      meta.kind = proj ? RK_PROJ : ((ltype == LT_FC) ? RK_FC : RK_GATE);
+      meta.gate = 2'(r % 4);
+      meta.index = ROW_W'(r);
+      meta.last = (r == rows - 1);
+      bx = $urandom();
+      bh = $urandom();
+      // Biases near the limits so that some rows saturate
+      case ($urandom_range(
+          0, 5
+      ))
+        0: bx = 32'h7fff_ffff - ACC_W'($urandom_range(0, 300000));
+        1: bx = 32'h8000_0000 + ACC_W'($urandom_range(0, 300000));
+        2: bh = 32'h7fff_ffff - ACC_W'($urandom_range(0, 300000));
+        3: bh = 32'h8000_0000 + ACC_W'($urandom_range(0, 300000));
+        default: ;
+      endcase
+      for (int s = 0; s < STREAMS; s++) begin
+        sum_x[s] = 0;
+        sum_h[s] = 0;
+      end
+      for (int g = 0; g < gpr; g++) begin
+        wgroup_t grp_item;
+        grp_item = '0;
+        grp_item.phase = proj ? PH_PROJ : PH_GATE;
+        grp_item.part = (g < xg) ? PART_X : PART_H;
+        grp_item.sor = (g == 0);
+        grp_item.eor = (g == gpr - 1);
+        grp_item.row = meta;
+        for (int j = 0; j < LANES; j++) begin
+          grp_item.weight[j] = W8_W'($urandom());
+          if ($urandom_range(0, 9) == 0) grp_item.weight[j] = 8'h80;
+          grp_item.offset[j] = OFFSET_W'($urandom_range(0, BANK_DEPTH - 1));
+          for (int s = 0; s < STREAMS; s++) begin
+            longint p;
+            p = longint'($signed(grp_item.weight[j])) *
+                longint'($signed(opmem[half][j][grp_item.offset[j]][s]));
+            if (g < xg) sum_x[s] += p;
+            else sum_h[s] += p;
+          end
+        end
+        if (grp_item.eor) begin
+          grp_item.bias_x = bx;
+          grp_item.bias_h = bh;
+        end
+        groups.push_back(grp_item);
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        longint vx, vh;
+        vx = sum_x[s] + longint'($signed(bx));
+        vh = sum_h[s] + longint'($signed(bh));
+        ax[s] = sat32(vx);
+        ah[s] = sat32(vh);
+        if (longint'($signed(ax[s])) != vx || longint'($signed(ah[s])) != vh) saturations++;
+      end
+      exp_meta.push_back(meta);
+      exp_x.push_back(ax);
+      exp_h.push_back(ah);
+    end
+  endfunction
+
+  function automatic void build_step(input int sid, input bit kill, input int fixed_gpr);
+    layer_type_e ltype = (fixed_gpr > 0) ? LT_LSTM : layer_type_e'($urandom_range(0, 3));
+    int rows = (fixed_gpr > 0) ? 64 : $urandom_range(1, 24);
+    st_plstm[sid] = (ltype == LT_PLSTM);
+    st_gate_half[sid] = 1'($urandom());
+    st_group_start[sid] = groups.size();
+    st_row_start[sid] = exp_meta.size();
+    build_rows(sid, 1'b0, ltype, rows, st_gate_half[sid], fixed_gpr);
+    st_gate_groups[sid] = groups.size() - st_group_start[sid];
+    if (ltype == LT_PLSTM) build_rows(sid, 1'b1, ltype, $urandom_range(1, 10), !st_gate_half[sid], 0);
+    st_group_count[sid] = groups.size() - st_group_start[sid];
+    st_row_count[sid] = exp_meta.size() - st_row_start[sid];
+    st_rows_got[sid] = 0;
+    st_groups_sent[sid] = 0;
+    st_killed[sid] = 1'b0;
+    st_kill_plan[sid] = kill;
+    st_kill_after[sid] = $urandom_range(1, st_group_count[sid]);
+    st_gate_ended[sid] = 1'b0;
+    st_proj_ended[sid] = 1'b0;
+  endfunction
+
+  // Row sink
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && row.valid && row.ready) begin
+      int sid;
+      int index;
+      sid = tag_step[row.meta.tag];
+      if (sid < 0) begin
+        fail($sformatf("row with tag %0d of no step in flight", row.meta.tag));
+      end else if (st_rows_got[sid] >= st_row_count[sid]) begin
+        fail($sformatf("step %0d: more rows than its %0d", sid, st_row_count[sid]));
+      end else begin
+        row_meta_t want;
+        index = st_row_start[sid] + st_rows_got[sid];
+        want = exp_meta[index];
+        want.tag = st_tag[sid];
+        if (st_killed[sid] && cycle > st_kill_cycle[sid] + 2) begin
+          fail($sformatf("step %0d: row after its kill", sid));
+        end
+        if (row.meta !== want) begin
+          fail($sformatf(
+               "step %0d row %0d: meta %p, expected %p", sid, st_rows_got[sid], row.meta, want));
+        end
+        for (int s = 0; s < STREAMS; s++) begin
+          if (row.acc_x[s] !== exp_x[index][s] || row.acc_h[s] !== exp_h[index][s]) begin
+            fail($sformatf(
+                 "step %0d row %0d stream %0d: x %h h %h, expected x %h h %h",
+                 sid,
+                 st_rows_got[sid],
+                 s,
+                 row.acc_x[s],
+                 row.acc_h[s],
+                 exp_x[index][s],
+                 exp_h[index][s]
+                 ));
+            break;
+          end
+        end
+        st_rows_got[sid]++;
+        rows_checked++;
+      end
+    end
+    row.ready <= ($urandom_range(0, 99) < sink_pct);
+  end
+
+  // Done reports in command order
+  always @(posedge clk) begin
+    if (rst_n && step.done_valid) begin
+      int sid;
+      if (order.size() == 0) begin
+        fail("done with no step in flight");
+      end else begin
+        sid = order.pop_front();
+        if (step.done_tag != st_tag[sid])
+          fail($sformatf("done tag %0d for step %0d", step.done_tag, sid));
+        if (st_killed[sid]) begin
+          if (step.done_status != ST_ABORTED &&
+              !(step.done_status == ST_OK && st_rows_got[sid] == st_row_count[sid])) begin
+            fail($sformatf("killed step %0d reported %s", sid, step.done_status.name()));
+          end
+          killed_steps++;
+        end else if (step.done_status != ST_OK) begin
+          fail($sformatf("step %0d reported %s", sid, step.done_status.name()));
+        end else if (st_rows_got[sid] != st_row_count[sid]) begin
+          fail($sformatf(
+               "step %0d done after %0d of %0d rows", sid, st_rows_got[sid], st_row_count[sid]));
+        end
+        tag_step[step.done_tag] = -1;
+        steps_checked++;
+      end
+    end
+  end
+
+  // Operand buffer: running step's halves, read data two cycles after the read
+  int run_step;
+  int run_wait;
+  logic read_v;
+  logic read_half;
+  logic [LANES-1:0][OFFSET_W-1:0] read_offset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd.gate_ready <= 1'b0;
+      rd.proj_ready <= 1'b0;
+      read_v <= 1'b0;
+      run_step = -1;
+      run_wait = 0;
+    end else begin
+      // Read checks and data
+      if (rd.rd_valid) begin
+        if (!(rd.gate_ready && rd.rd_half == rd.gate_half) &&
+            !(rd.proj_ready && rd.rd_half == rd.proj_half)) begin
+          fail("operand read without a matching ready half");
+        end
+      end
+      read_v <= rd.rd_valid;
+      read_half <= rd.rd_half;
+      read_offset <= rd.rd_offset;
+      for (int j = 0; j < LANES; j++) begin
+        rd.rd_data[j] <= read_v ? opmem[read_half][j][read_offset[j]] :
+            {(STREAMS / 4) {$urandom()}};
+      end
+
+      // Phase ends
+      if (rd.gate_end || rd.proj_end) begin
+        if (run_step < 0 || rd.end_tag != st_tag[run_step]) begin
+          fail("phase end for a step that is not running");
+        end else if (rd.gate_end) begin
+          if (!rd.rd_valid || !rd.gate_ready || st_gate_ended[run_step]) fail("bad gate_end");
+          st_gate_ended[run_step] = 1'b1;
+          rd.gate_ready <= 1'b0;
+          if (st_plstm[run_step]) run_wait = $urandom_range(0, 40);
+        end else begin
+          if (!rd.rd_valid || !rd.proj_ready || st_proj_ended[run_step]) fail("bad proj_end");
+          st_proj_ended[run_step] = 1'b1;
+          rd.proj_ready <= 1'b0;
+        end
+      end
+
+      // Next running step, in command order, once the previous one ended or was killed
+      if (run_step >= 0) begin
+        if (st_killed[run_step] || (st_plstm[run_step] ? st_proj_ended[run_step] :
+                                    st_gate_ended[run_step])) begin
+          rd.gate_ready <= 1'b0;
+          rd.proj_ready <= 1'b0;
+          run_step = -1;
+          run_wait = $urandom_range(0, 20);
+        end else if (st_gate_ended[run_step] && !rd.proj_ready && !rd.proj_end) begin
+          if (run_wait > 0) run_wait--;
+          else begin
+            rd.proj_ready <= 1'b1;
+            rd.proj_tag   <= st_tag[run_step];
+            rd.proj_half  <= !st_gate_half[run_step];
+          end
+        end
+      end
+      if (run_step < 0) begin
+        foreach (order[i]) begin
+          int sid;
+          sid = order[i];
+          if (run_step < 0 && !st_killed[sid] && !st_gate_ended[sid]) begin
+            if (run_wait > 0) run_wait--;
+            else begin
+              run_step = sid;
+              rd.gate_ready <= 1'b1;
+              rd.gate_tag   <= st_tag[sid];
+              rd.gate_half  <= st_gate_half[sid];
+            end
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Group source in command order, killing the marked steps part way
+  int src_step;
+  int shown_step;
+  always @(posedge clk) begin
+    step.kill_valid <= 1'b0;
+    if (!rst_n) begin
+      grp.valid <= 1'b0;
+      src_step   = -1;
+      shown_step = -1;
+    end else begin
+      if (grp.valid && grp.ready) st_groups_sent[shown_step]++;
+      if (src_step >= 0 && st_kill_plan[src_step] && !st_killed[src_step] &&
+          st_groups_sent[src_step] >= st_kill_after[src_step] &&
+          tag_step[st_tag[src_step]] == src_step) begin
+        step.kill_valid <= 1'b1;
+        step.kill_tag   <= st_tag[src_step];
+        st_killed[src_step] = 1'b1;
+        st_kill_cycle[src_step] = cycle;
+      end
+      if (src_step >= 0 && (st_killed[src_step] ||
+                            st_groups_sent[src_step] == st_group_count[src_step])) begin
+        src_step = -1;
+      end
+      if (src_step < 0) begin
+        foreach (order[i]) begin
+          if (src_step < 0 && st_groups_sent[order[i]] == 0 && !st_killed[order[i]]) begin
+            src_step = order[i];
+          end
+        end
+      end
+      if (!grp.valid || grp.ready || st_killed[shown_step]) begin
+        if (src_step >= 0 && $urandom_range(0, 99) < source_pct) begin
+          wgroup_t item;
+          item = groups[st_group_start[src_step]+st_groups_sent[src_step]];
+          item.tag = st_tag[src_step];
+          item.row.tag = st_tag[src_step];
+          grp.valid <= 1'b1;
+          grp.group <= item;
+          shown_step = src_step;
+        end else begin
+          grp.valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Operand reads of the throughput step
+  localparam int PERF_GROUPS = 8;
+  int perf_first = -1;
+  int perf_groups = 0;
+  longint perf_start = 0;
+  longint perf_last = 0;
+  always @(posedge clk) begin
+    if (rst_n && rd.rd_valid && rd.gate_ready && perf_first >= 0 &&
+        rd.gate_tag == st_tag[perf_first] && tag_step[rd.gate_tag] == perf_first) begin
+      if (perf_groups == 0) perf_start = cycle;
+      perf_last = cycle;
+      perf_groups++;
+    end
+  end
+
+  // Scheduler side
+  task automatic issue_step(input int sid);
+    int tag = -1;
+    while (tag < 0) begin
+      @(negedge clk);
+      for (int t = 0; t < STEP_TAGS; t++) begin
+        if (tag < 0 && tag_step[(sid+t)%STEP_TAGS] < 0) tag = (sid + t) % STEP_TAGS;
+      end
+      if (!step.cmd_ready) tag = -1;
+    end
+    st_tag[sid]   = TAG_W'(tag);
+    tag_step[tag] = sid;
+    order.push_back(sid);
+    step.cmd = '0;
+    step.cmd.tag = TAG_W'(tag);
+    step.cmd.ltype = st_plstm[sid] ? LT_PLSTM : LT_LSTM;
+    step.cmd_valid = 1'b1;
+    @(negedge clk);
+    step.cmd_valid = 1'b0;
+  endtask
+
+  initial begin
+    int steps;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    steps = 60;
+    void'($value$plusargs("steps=%d", steps));
+    for (int t = 0; t < STEP_TAGS; t++) tag_step[t] = -1;
+    for (int h = 0; h < 2; h++) begin
+      for (int j = 0; j < LANES; j++) begin
+        for (int e = 0; e < BANK_DEPTH; e++) begin
+          for (int s = 0; s < STREAMS; s++) opmem[h][j][e][s] = W8_W'($urandom());
+          if ($urandom_range(0, 7) == 0) opmem[h][j][e] = {STREAMS{8'h80}};
+        end
+      end
+    end
+    step.cmd_valid = 1'b0;
+    step.cmd = '0;
+    step.kill_valid = 1'b0;
+    step.kill_tag = '0;
+    rd.proj_tag = '0;
+    rd.gate_tag = '0;
+    rd.gate_half = 1'b0;
+    rd.proj_half = 1'b0;
+    row.ready = 1'b1;
+    grp.valid = 1'b0;
+
+    for (int sid = 0; sid < steps + 2; sid++) begin
+      build_step(sid, (sid >= 2) && ($urandom_range(0, 5) == 0), 0);
+      steps_built++;
+    end
+    // Throughput steps: long rows with a sink that is always ready
+    perf_first = steps_built;
+    build_step(steps_built, 1'b0, PERF_GROUPS);
+    steps_built++;
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset in mid-traffic, then the same two steps again
+    issue_step(0);
+    issue_step(1);
+    while (st_rows_got[0] < st_row_count[0] / 2 && order.size() != 0) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    order.delete();
+    for (int t = 0; t < STEP_TAGS; t++) tag_step[t] = -1;
+    for (int sid = 0; sid < 2; sid++) begin
+      st_rows_got[sid] = 0;
+      st_groups_sent[sid] = 0;
+      st_gate_ended[sid] = 1'b0;
+      st_proj_ended[sid] = 1'b0;
+    end
+    rst_n = 1'b1;
+
+    for (int sid = 0; sid < perf_first; sid++) begin
+      case (sid % 4)
+        0: begin
+          sink_pct   = 100;
+          source_pct = 100;
+        end
+        1: begin
+          sink_pct   = 50;
+          source_pct = 90;
+        end
+        2: begin
+          sink_pct   = 20;
+          source_pct = 100;
+        end
+        default: begin
+          sink_pct   = 90;
+          source_pct = 60;
+        end
+      endcase
+      issue_step(sid);
+    end
+    while (order.size() != 0) @(negedge clk);
+    sink_pct = 100;
+    source_pct = 100;
+    issue_step(perf_first);
+    while (order.size() != 0) @(negedge clk);
+    repeat (50) @(negedge clk);
+    if (perf_groups != st_group_count[perf_first]) fail("throughput step incomplete");
+    else if (real'(perf_groups) / real'(perf_last - perf_start + 1) < 0.95) begin
+      fail($sformatf("%0d groups in rows of %0d took %0d cycles", perf_groups, PERF_GROUPS,
+                     perf_last - perf_start + 1));
+    end
+    $display("%s: throughput step %0d groups in %0d cycles", NAME, perf_groups,
+             perf_last - perf_start + 1);
+
+    if (grp.valid || row.valid) fail("traffic left at the end");
+    if (saturations == 0) fail("no row saturated");
+    if (killed_steps == 0) fail("no step was killed");
+    $display(
+        "%s: %0d steps, %0d rows checked, %0d saturated, %0d killed, %0d cycles, LANES %0d STREAMS %0d",
+        NAME, steps_checked, rows_checked, saturations, killed_steps, cycle, LANES, STREAMS);
+    if (errors != 0) $fatal(1, "FAIL %s with %0d errors", NAME, errors);
+    $display("PASS %s", NAME);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #2000000;
+    $fatal(1, "FAIL %s watchdog", NAME);
+  end
+
+endmodule

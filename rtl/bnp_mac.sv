@@ -1,0 +1,385 @@
+// MAC array. Each group issues one operand read, multiplies its lanes by every
+// stream's operands, reduces the products in a two-stage adder tree and adds the
+// sum into the input or recurrent accumulator of each stream. At the end of a row
+// the biases are added with saturation on the way into the hold register. Groups are
+// held back before the operand read whenever a finished row could find no place, so
+// nothing past the read ever has to stall.
+module bnp_mac
+  import bnp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bnp_step_if.unit step,
+    bnp_wgrp_if.sink grp,
+    bnp_opread_if.array rd,
+    bnp_row_if.source row
+);
+
+  localparam int PROD_W = 2 * W8_W;
+  localparam int SUM_W = PROD_W + LANE_W;
+  localparam int TREE_PARTS = (LANES < 4) ? LANES : 4;
+  localparam int PART_LANES = LANES / TREE_PARTS;
+  // The skid rows fill at most 4,096 bits of flops, one row at full size and eight at
+  // pnr size, and every row in flight past the operand read holds a credit.
+  localparam int ROW_BITS = STREAMS * 2 * ACC_W;
+  localparam int SKID_BY_SIZE = 4096 / ROW_BITS;
+  localparam int SKID_ROWS = (SKID_BY_SIZE < 1) ? 1 : ((SKID_BY_SIZE > 8) ? 8 : SKID_BY_SIZE);
+  localparam int SKID_PTR_W = (SKID_ROWS > 1) ? $clog2(SKID_ROWS) : 1;
+  localparam int ROW_CREDITS = SKID_ROWS + 1;
+  localparam int OWED_W = $clog2(ROW_CREDITS + 1);
+  localparam int PIPE_STAGES = 5;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    part_e part;
+    logic sor;
+    logic eor;
+    row_meta_t meta;
+    logic [ACC_W-1:0] bias_x;
+    logic [ACC_W-1:0] bias_h;
+  } item_t;
+
+  typedef struct packed {
+    row_meta_t meta;
+    logic [STREAMS-1:0][ACC_W-1:0] acc_x;
+    logic [STREAMS-1:0][ACC_W-1:0] acc_h;
+  } row_t;
+
+  // Command queue
+  logic [1:0][TAG_W-1:0] entry_tag;
+  logic [1:0] entry_plstm;
+  logic [1:0] valid;
+  logic [1:0] dead;
+  logic [1:0] finished;
+  logic head;
+  logic push_index;
+  logic [1:0] kill_hit;
+  logic pop;
+  logic [1:0] holds;
+
+  // Group issue stage
+  logic s0_valid;
+  wgroup_t s0;
+  logic s0_dead;
+  logic s0_phase_ok;
+  logic s0_credit_ok;
+  logic s0_fire;
+  logic [OWED_W-1:0] owed;
+
+  // Read, multiply, tree and accumulate stages
+  logic [PIPE_STAGES-1:0] stage_valid;
+  item_t [PIPE_STAGES-1:0] stage;
+  logic [1:0][LANES-1:0][W8_W-1:0] read_weight;
+  logic [LANES-1:0][STREAMS-1:0][PROD_W-1:0] product;
+  logic [STREAMS-1:0][TREE_PARTS-1:0][SUM_W-1:0] partial;
+  logic [STREAMS-1:0][SUM_W-1:0] total;
+  logic [STREAMS-1:0][TREE_PARTS-1:0][SUM_W-1:0] partial_next;
+  logic [STREAMS-1:0][SUM_W-1:0] total_next;
+  logic [STREAMS-1:0][ACC_W-1:0] addend;
+  logic [STREAMS-1:0][ACC_W-1:0] acc_x;
+  logic [STREAMS-1:0][ACC_W-1:0] acc_h;
+
+  // Bias stage, hold register and skid rows
+  logic bias_valid;
+  row_meta_t bias_meta;
+  logic [ACC_W-1:0] bias_x;
+  logic [ACC_W-1:0] bias_h;
+  logic bias_dead;
+  logic new_row;
+  row_t biased;
+  logic hold_valid;
+  row_t hold;
+  logic hold_dead;
+  logic hold_pop;
+  row_t skid[SKID_ROWS];
+  logic [SKID_ROWS-1:0] skid_valid;
+  logic [SKID_PTR_W-1:0] skid_rd;
+  logic [SKID_PTR_W-1:0] skid_wr;
+  logic [$clog2(SKID_ROWS+1)-1:0] skid_count;
+  logic skid_push;
+  logic skid_pop;
+  logic final_row;
+
+  function automatic logic [SKID_PTR_W-1:0] skid_next(input logic [SKID_PTR_W-1:0] ptr);
+    return (ptr == SKID_PTR_W'(SKID_ROWS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic logic [ACC_W-1:0] sat32(input logic [ACC_W-1:0] a, input logic [ACC_W-1:0] b);
+    logic [ACC_W:0] sum;
+    sum = {a[ACC_W-1], a} + {b[ACC_W-1], b};
+    if (sum[ACC_W] != sum[ACC_W-1]) begin
+      return sum[ACC_W] ? {1'b1, {(ACC_W - 1) {1'b0}}} : {1'b0, {(ACC_W - 1) {1'b1}}};
+    end
+    return sum[ACC_W-1:0];
+  endfunction
+
+  // Killed steps, registered and in the kill cycle
+  function automatic logic tag_dead(input logic [TAG_W-1:0] tag);
+    logic result;
+    result = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      if (valid[e] && dead[e] && (entry_tag[e] == tag)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic tag_dying(input logic [TAG_W-1:0] tag);
+    return tag_dead(tag) ||
+        (step.kill_valid && (step.kill_tag == tag) &&
+         ((valid[0] && (entry_tag[0] == tag)) || (valid[1] && (entry_tag[1] == tag))));
+  endfunction
+
+  // Queue
+  assign step.cmd_ready = !(valid[0] && valid[1]);
+  assign push_index = valid[head] ? !head : head;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      kill_hit[e] = valid[e] && step.kill_valid && (step.kill_tag == entry_tag[e]);
+    end
+  end
+
+  // Issue stage, waiting for the operand half of the step and for row room
+  assign s0_dead = s0_valid && tag_dying(s0.tag);
+  assign s0_phase_ok = (s0.phase == PH_PROJ) ? (rd.proj_ready && (rd.proj_tag == s0.tag)) :
+      (rd.gate_ready && (rd.gate_tag == s0.tag));
+  assign s0_credit_ok = !s0.eor || (32'(owed) < ROW_CREDITS);
+  assign s0_fire = s0_valid && !s0_dead && s0_phase_ok && s0_credit_ok;
+  assign grp.ready = !s0_valid || s0_fire || s0_dead;
+
+  assign rd.rd_valid = s0_fire;
+  assign rd.rd_half = (s0.phase == PH_PROJ) ? rd.proj_half : rd.gate_half;
+  assign rd.rd_offset = s0.offset;
+  assign rd.gate_end = s0_fire && s0.eor && s0.row.last && (s0.phase == PH_GATE);
+  assign rd.proj_end = s0_fire && s0.eor && s0.row.last && (s0.phase == PH_PROJ);
+  assign rd.end_tag = s0.tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+    end else if (grp.ready) begin
+      s0_valid <= grp.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grp.ready && grp.valid) begin
+      s0 <= grp.group;
+    end
+  end
+
+  // Two stages of read latency, then multiply, two tree halves and accumulate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      bias_valid  <= 1'b0;
+    end else begin
+      stage_valid <= {stage_valid[PIPE_STAGES-2:0], s0_fire};
+      bias_valid  <= stage_valid[PIPE_STAGES-1] && stage[PIPE_STAGES-1].eor;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0].tag <= s0.tag;
+    stage[0].part <= s0.part;
+    stage[0].sor <= s0.sor;
+    stage[0].eor <= s0.eor;
+    stage[0].meta <= s0.row;
+    stage[0].bias_x <= s0.bias_x;
+    stage[0].bias_h <= s0.bias_h;
+    read_weight[0] <= s0.weight;
+    stage[1] <= stage[0];
+    read_weight[1] <= read_weight[0];
+    for (int i = 2; i < PIPE_STAGES; i++) begin
+      stage[i] <= stage[i-1];
+    end
+    bias_meta <= stage[PIPE_STAGES-1].meta;
+    bias_x <= stage[PIPE_STAGES-1].bias_x;
+    bias_h <= stage[PIPE_STAGES-1].bias_h;
+  end
+
+  // Stage 2 sees the operands of the read issued two cycles earlier
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        product[j][s] <= PROD_W'($signed(read_weight[1][j]) * $signed(rd.rd_data[j][s]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int p = 0; p < TREE_PARTS; p++) begin
+        partial_next[s][p] = '0;
+        for (int j = p * PART_LANES; j < (p + 1) * PART_LANES; j++) begin
+          partial_next[s][p] = partial_next[s][p] + SUM_W'($signed(product[j][s]));
+        end
+      end
+      total_next[s] = '0;
+      for (int p = 0; p < TREE_PARTS; p++) begin
+        total_next[s] = total_next[s] + partial[s][p];
+      end
+      addend[s] = ACC_W'($signed(total[s]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    partial <= partial_next;
+    total   <= total_next;
+  end
+
+  // The start-of-row group loads its part and clears the other one
+  always_ff @(posedge clk) begin
+    if (stage_valid[PIPE_STAGES-1]) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stage[PIPE_STAGES-1].part == PART_X) begin
+          acc_x[s] <= stage[PIPE_STAGES-1].sor ? addend[s] : acc_x[s] + addend[s];
+          if (stage[PIPE_STAGES-1].sor) begin
+            acc_h[s] <= '0;
+          end
+        end else begin
+          acc_h[s] <= stage[PIPE_STAGES-1].sor ? addend[s] : acc_h[s] + addend[s];
+          if (stage[PIPE_STAGES-1].sor) begin
+            acc_x[s] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Bias add on the way into the hold register
+  assign bias_dead = tag_dead(bias_meta.tag);
+  assign new_row   = bias_valid && !bias_dead;
+
+  always_comb begin
+    biased.meta = bias_meta;
+    for (int s = 0; s < STREAMS; s++) begin
+      biased.acc_x[s] = sat32(acc_x[s], bias_x);
+      biased.acc_h[s] = sat32(acc_h[s], bias_h);
+    end
+  end
+
+  // Hold register and skid rows, where rows of a killed step are popped unseen
+  assign hold_dead = tag_dead(hold.meta.tag);
+  assign row.valid = hold_valid && !hold_dead;
+  assign row.meta  = hold.meta;
+  assign row.acc_x = hold.acc_x;
+  assign row.acc_h = hold.acc_h;
+  assign hold_pop  = hold_valid && (row.ready || hold_dead);
+  assign skid_pop  = (!hold_valid || hold_pop) && (skid_count != '0);
+  assign skid_push = new_row && ((hold_valid && !hold_pop) || (skid_count != '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      skid_valid <= '0;
+      skid_rd <= '0;
+      skid_wr <= '0;
+      skid_count <= '0;
+      owed <= '0;
+    end else begin
+      if (!hold_valid || hold_pop) begin
+        hold_valid <= skid_pop || new_row;
+      end
+      if (skid_pop) begin
+        skid_valid[skid_rd] <= 1'b0;
+        skid_rd <= skid_next(skid_rd);
+      end
+      if (skid_push) begin
+        skid_valid[skid_wr] <= 1'b1;
+        skid_wr <= skid_next(skid_wr);
+      end
+      skid_count <= skid_count + ($clog2(
+          SKID_ROWS + 1
+      ))'(skid_push) - ($clog2(
+          SKID_ROWS + 1
+      ))'(skid_pop);
+      owed <= owed + OWED_W'(s0_fire && s0.eor) - OWED_W'(hold_pop) -
+          OWED_W'(bias_valid && bias_dead);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_pop) begin
+      hold <= skid[skid_rd];
+    end else if ((!hold_valid || hold_pop) && new_row) begin
+      hold <= biased;
+    end
+    if (skid_push) begin
+      skid[skid_wr] <= biased;
+    end
+  end
+
+  // Anything of a queue entry still inside
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      holds[e] = (s0_valid && (s0.tag == entry_tag[e])) ||
+          (bias_valid && (bias_meta.tag == entry_tag[e])) ||
+          (hold_valid && (hold.meta.tag == entry_tag[e]));
+      for (int i = 0; i < PIPE_STAGES; i++) begin
+        if (stage_valid[i] && (stage[i].tag == entry_tag[e])) begin
+          holds[e] = 1'b1;
+        end
+      end
+      for (int i = 0; i < SKID_ROWS; i++) begin
+        if (skid_valid[i] && (skid[i].meta.tag == entry_tag[e])) begin
+          holds[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Done after the final row of the final phase, or once a killed step is gone
+  always_comb begin
+    final_row = hold.meta.last;
+    for (int e = 0; e < 2; e++) begin
+      if (valid[e] && (entry_tag[e] == hold.meta.tag) && entry_plstm[e] &&
+          (hold.meta.kind != RK_PROJ)) begin
+        final_row = 1'b0;
+      end
+    end
+  end
+
+  assign pop = valid[head] && (finished[head] || (dead[head] && !holds[head]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      dead <= '0;
+      finished <= '0;
+      head <= 1'b0;
+      entry_tag <= '0;
+      entry_plstm <= '0;
+      step.done_valid <= 1'b0;
+      step.done_tag <= '0;
+      step.done_status <= ST_OK;
+    end else begin
+      step.done_valid <= pop;
+      if (pop) begin
+        step.done_tag <= entry_tag[head];
+        step.done_status <= dead[head] ? ST_ABORTED : ST_OK;
+        valid[head] <= 1'b0;
+        head <= !head;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (kill_hit[e]) begin
+          dead[e] <= 1'b1;
+        end
+        if (row.valid && row.ready && final_row && valid[e] &&
+            (entry_tag[e] == hold.meta.tag)) begin
+          finished[e] <= 1'b1;
+        end
+      end
+      if (step.cmd_valid) begin
+        valid[push_index] <= 1'b1;
+        dead[push_index] <= 1'b0;
+        finished[push_index] <= 1'b0;
+        entry_tag[push_index] <= step.cmd.tag;
+        entry_plstm[push_index] <= step.cmd.ltype == LT_PLSTM;
+      end
+    end
+  end
+
+endmodule

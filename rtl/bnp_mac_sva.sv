@@ -1,0 +1,104 @@
+// MAC array checker, bound into every bnp_mac
+module bnp_mac_sva
+  import bnp_pkg::*;
+#(
+    parameter int ROW_CREDITS = 2,
+    parameter int SKID_ROWS   = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic pop,
+    input logic [1:0] valid,
+    input logic head,
+    input logic s0_fire,
+    input logic s0_eor,
+    input logic s0_last,
+    input phase_e s0_phase,
+    input logic [TAG_W-1:0] s0_tag,
+    input logic rd_valid,
+    input logic gate_ready,
+    input logic [TAG_W-1:0] gate_tag,
+    input logic proj_ready,
+    input logic [TAG_W-1:0] proj_tag,
+    input logic gate_end,
+    input logic proj_end,
+    input logic [31:0] owed,
+    input logic [31:0] skid_count,
+    input logic skid_push,
+    input logic skid_pop,
+    input logic row_valid,
+    input logic row_ready,
+    input row_meta_t row_meta,
+    input logic hold_dead
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Step handshake
+  a_cmd_room :
+  assert property (cmd_valid |-> cmd_ready);
+  a_pop_valid :
+  assert property (pop |-> valid[head]);
+
+  // Operand reads only for the running step's phase, one end per phase
+  a_read_gate :
+  assert property (rd_valid && s0_phase == PH_GATE |-> gate_ready && gate_tag == s0_tag);
+  a_read_proj :
+  assert property (rd_valid && s0_phase == PH_PROJ |-> proj_ready && proj_tag == s0_tag);
+  a_read_fire :
+  assert property (rd_valid == s0_fire);
+  a_end_read :
+  assert property (gate_end || proj_end |-> rd_valid && s0_eor && s0_last);
+  a_end_one :
+  assert property (!(gate_end && proj_end));
+
+  // Row room: credits cover the hold register and the skid rows
+  a_owed_max :
+  assert property (owed <= ROW_CREDITS);
+  a_skid_max :
+  assert property (skid_count <= SKID_ROWS);
+  a_skid_room :
+  assert property (skid_push && !skid_pop |-> skid_count < SKID_ROWS);
+
+  // A row stays until taken, unless its step was killed
+  a_row_hold :
+  assert property (row_valid && !row_ready |=> (row_valid && $stable(row_meta)) || hold_dead);
+
+endmodule
+
+bind bnp_mac bnp_mac_sva #(
+    .ROW_CREDITS(ROW_CREDITS),
+    .SKID_ROWS  (SKID_ROWS)
+) u_mac_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(step.cmd_valid),
+    .cmd_ready(step.cmd_ready),
+    .pop(pop),
+    .valid(valid),
+    .head(head),
+    .s0_fire(s0_fire),
+    .s0_eor(s0.eor),
+    .s0_last(s0.row.last),
+    .s0_phase(s0.phase),
+    .s0_tag(s0.tag),
+    .rd_valid(rd.rd_valid),
+    .gate_ready(rd.gate_ready),
+    .gate_tag(rd.gate_tag),
+    .proj_ready(rd.proj_ready),
+    .proj_tag(rd.proj_tag),
+    .gate_end(rd.gate_end),
+    .proj_end(rd.proj_end),
+    .owed(32'(owed)),
+    .skid_count(32'(skid_count)),
+    .skid_push(skid_push),
+    .skid_pop(skid_pop),
+    .row_valid(row.valid),
+    .row_ready(row.ready),
+    .row_meta(row.meta),
+    .hold_dead(hold_dead)
+);
