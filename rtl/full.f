@@ -38,3 +38,13 @@ rtl/bnp_job_fetch.sv
 rtl/bnp_wdec_req.sv
 rtl/bnp_wdec.sv
 rtl/bnp_mac.sv
+rtl/bnp_dma_fifo.sv
+rtl/bnp_dma_rr.sv
+rtl/bnp_dma_split.sv
+rtl/bnp_dma_rdport.sv
+rtl/bnp_dma_wrport.sv
+rtl/bnp_dma_wfeed.sv
+rtl/bnp_dma_bus.sv
+rtl/bnp_dma_bucket.sv
+rtl/bnp_dma_busy.sv
+rtl/bnp_dma.sv

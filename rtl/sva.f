@@ -5,3 +5,7 @@ rtl/bnp_cell_sva.sv
 rtl/bnp_job_fetch_sva.sv
 rtl/bnp_wdec_sva.sv
 rtl/bnp_mac_sva.sv
+rtl/bnp_dma_sva.sv
+rtl/bnp_dma_fifo_sva.sv
+rtl/bnp_dma_rdport_sva.sv
+rtl/bnp_dma_wrport_sva.sv

@@ -1,0 +1,648 @@
+// DMA engine and memory firewall: the AXI4 master shared by the seven clients.
+// Each client has its own splitter, firewall and ID, so its beats and responses come
+// back in order without a reorder buffer. Read addresses go out at one burst per
+// cycle with the weight stream first, and write bursts go out once buffered whole.
+// Token buckets, outstanding-request counts and the post-reset quiet period live here.
+module bnp_dma
+  import bnp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic axi_rst_n,
+
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+
+    bnp_cfg_if.user   cfg,
+    bnp_dmactl_if.dma dmactl,
+    bnp_cnt_if.dma    cnt,
+    bnp_dma_rd_if.dma desc_rd,
+    bnp_dma_rd_if.dma wgt_rd,
+    bnp_dma_rd_if.dma bias_rd,
+    bnp_dma_rd_if.dma op_rd,
+    bnp_dma_rd_if.dma st_rd,
+    bnp_dma_wr_if.dma st_wr,
+    bnp_dma_wr_if.dma cpl_wr
+);
+
+  localparam int BURST_W = $clog2(AXI_MAX_BEATS);
+  localparam int PORTS = RD_CLIENTS + WR_CLIENTS;
+  localparam int QUIET_W = $clog2(QUIET_CYCLES);
+  localparam int READS_W = $clog2(AXI_MAX_READS) + 1;
+  localparam int WRITES_W = $clog2(AXI_MAX_WRITES) + 1;
+  localparam logic [2:0] SIZE_BEAT = 3'(BEAT_SHIFT);
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
+
+  // fixed request fields
+  assign m_axi_arsize  = SIZE_BEAT;
+  assign m_axi_arburst = BURST_INCR;
+  assign m_axi_arcache = CACHE_MODIFIABLE;
+  assign m_axi_arprot  = '0;
+  assign m_axi_awsize  = SIZE_BEAT;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awcache = CACHE_MODIFIABLE;
+  assign m_axi_awprot  = '0;
+
+  // Responses are taken whenever the block is out of reset, and dropped in the
+  // quiet period because they belong to bursts from before the reset.
+  assign m_axi_rready  = rst_n;
+  assign m_axi_bready  = rst_n;
+
+  // quiet period
+  logic               quiet;
+  logic [QUIET_W-1:0] quiet_count;
+  logic               bus_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet       <= 1'b1;
+      quiet_count <= '0;
+    end else if (quiet && bus_idle) begin
+      quiet_count <= quiet_count + 1'b1;
+      if (quiet_count == QUIET_W'(QUIET_CYCLES - 1)) begin
+        quiet <= 1'b0;
+      end
+    end
+  end
+
+  assign dmactl.quiet = quiet;
+
+  // client ports
+  logic [RD_CLIENTS-1:0][AXI_ADDR_W-1:BEAT_SHIFT] rd_head_addr;
+  logic [RD_CLIENTS-1:0][            BURST_W-1:0] rd_head_beats_m1;
+  logic [RD_CLIENTS-1:0][           TENANT_W-1:0] rd_head_tenant;
+  logic [RD_CLIENTS-1:0]                          rd_offer;
+  logic [RD_CLIENTS-1:0]                          rd_grant;
+  logic [RD_CLIENTS-1:0]                          r_hit;
+  logic [RD_CLIENTS-1:0]                          r_done;
+  logic [WR_CLIENTS-1:0][AXI_ADDR_W-1:BEAT_SHIFT] wr_head_addr;
+  logic [WR_CLIENTS-1:0][            BURST_W-1:0] wr_head_beats_m1;
+  logic [WR_CLIENTS-1:0][           TENANT_W-1:0] wr_head_tenant;
+  logic [WR_CLIENTS-1:0]                          wr_offer;
+  logic [WR_CLIENTS-1:0]                          wr_grant;
+  logic [WR_CLIENTS-1:0]                          fill_open;
+  logic [WR_CLIENTS-1:0]                          fill_bank;
+  logic [WR_CLIENTS-1:0]                          drain_bank;
+  logic [WR_CLIENTS-1:0]                          buffer_read;
+  logic [WR_CLIENTS-1:0][         AXI_DATA_W-1:0] buffer_data;
+  logic [WR_CLIENTS-1:0][         AXI_STRB_W-1:0] buffer_strb;
+  logic [WR_CLIENTS-1:0]                          b_hit;
+  logic [     PORTS-1:0]                          refuse;
+  logic [     PORTS-1:0]                          refuse_grant;
+  logic [     PORTS-1:0]                          open_valid;
+  logic [     PORTS-1:0][           TENANT_W-1:0] open_tenant;
+  logic [     PORTS-1:0][             SLOT_W-1:0] open_slot;
+  logic [     PORTS-1:0]                          open_slot_valid;
+  logic [     PORTS-1:0]                          close_valid;
+  logic [     PORTS-1:0][           TENANT_W-1:0] close_tenant;
+  logic [     PORTS-1:0][             SLOT_W-1:0] close_slot;
+  logic [     PORTS-1:0]                          close_slot_valid;
+
+  // read data, shared by the beat registers of the read clients
+  logic [AXI_DATA_W-1:0]                          read_data;
+  logic                                           r_accept;
+  logic                                           r_error;
+  logic                                           b_error;
+
+  assign r_error  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
+  assign b_error  = (m_axi_bresp == RESP_SLVERR) || (m_axi_bresp == RESP_DECERR);
+
+  assign r_accept = m_axi_rvalid && rst_n && !quiet;
+
+  always_comb begin
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      r_hit[c] = r_accept && (m_axi_rid == AXI_ID_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_accept) begin
+      read_data <= m_axi_rdata;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      b_hit[w] = m_axi_bvalid && rst_n && !quiet && (m_axi_bid == AXI_ID_W'(CL_STATE_WR + w));
+    end
+  end
+
+  bnp_dma_rdport #(
+      .INFLIGHT(AXI_MAX_READS)
+  ) u_desc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (desc_rd),
+      .window          (cfg.window),
+      .read_data       (read_data),
+      .head_addr       (rd_head_addr[CL_DESC]),
+      .head_beats_m1   (rd_head_beats_m1[CL_DESC]),
+      .head_tenant     (rd_head_tenant[CL_DESC]),
+      .offer           (rd_offer[CL_DESC]),
+      .grant           (rd_grant[CL_DESC]),
+      .refuse          (refuse[CL_DESC]),
+      .refuse_grant    (refuse_grant[CL_DESC]),
+      .r_hit           (r_hit[CL_DESC]),
+      .r_last          (m_axi_rlast),
+      .r_error         (r_error),
+      .r_done          (r_done[CL_DESC]),
+      .open_valid      (open_valid[CL_DESC]),
+      .open_tenant     (open_tenant[CL_DESC]),
+      .open_slot       (open_slot[CL_DESC]),
+      .open_slot_valid (open_slot_valid[CL_DESC]),
+      .close_valid     (close_valid[CL_DESC]),
+      .close_tenant    (close_tenant[CL_DESC]),
+      .close_slot      (close_slot[CL_DESC]),
+      .close_slot_valid(close_slot_valid[CL_DESC])
+  );
+
+
+  bnp_dma_rdport #(
+      .INFLIGHT(AXI_MAX_BEATS)
+  ) u_weight (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (wgt_rd),
+      .window          (cfg.window),
+      .read_data       (read_data),
+      .head_addr       (rd_head_addr[CL_WEIGHT]),
+      .head_beats_m1   (rd_head_beats_m1[CL_WEIGHT]),
+      .head_tenant     (rd_head_tenant[CL_WEIGHT]),
+      .offer           (rd_offer[CL_WEIGHT]),
+      .grant           (rd_grant[CL_WEIGHT]),
+      .refuse          (refuse[CL_WEIGHT]),
+      .refuse_grant    (refuse_grant[CL_WEIGHT]),
+      .r_hit           (r_hit[CL_WEIGHT]),
+      .r_last          (m_axi_rlast),
+      .r_error         (r_error),
+      .r_done          (r_done[CL_WEIGHT]),
+      .open_valid      (open_valid[CL_WEIGHT]),
+      .open_tenant     (open_tenant[CL_WEIGHT]),
+      .open_slot       (open_slot[CL_WEIGHT]),
+      .open_slot_valid (open_slot_valid[CL_WEIGHT]),
+      .close_valid     (close_valid[CL_WEIGHT]),
+      .close_tenant    (close_tenant[CL_WEIGHT]),
+      .close_slot      (close_slot[CL_WEIGHT]),
+      .close_slot_valid(close_slot_valid[CL_WEIGHT])
+  );
+
+
+  bnp_dma_rdport #(
+      .INFLIGHT(AXI_MAX_READS)
+  ) u_bias (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (bias_rd),
+      .window          (cfg.window),
+      .read_data       (read_data),
+      .head_addr       (rd_head_addr[CL_BIAS]),
+      .head_beats_m1   (rd_head_beats_m1[CL_BIAS]),
+      .head_tenant     (rd_head_tenant[CL_BIAS]),
+      .offer           (rd_offer[CL_BIAS]),
+      .grant           (rd_grant[CL_BIAS]),
+      .refuse          (refuse[CL_BIAS]),
+      .refuse_grant    (refuse_grant[CL_BIAS]),
+      .r_hit           (r_hit[CL_BIAS]),
+      .r_last          (m_axi_rlast),
+      .r_error         (r_error),
+      .r_done          (r_done[CL_BIAS]),
+      .open_valid      (open_valid[CL_BIAS]),
+      .open_tenant     (open_tenant[CL_BIAS]),
+      .open_slot       (open_slot[CL_BIAS]),
+      .open_slot_valid (open_slot_valid[CL_BIAS]),
+      .close_valid     (close_valid[CL_BIAS]),
+      .close_tenant    (close_tenant[CL_BIAS]),
+      .close_slot      (close_slot[CL_BIAS]),
+      .close_slot_valid(close_slot_valid[CL_BIAS])
+  );
+
+
+  bnp_dma_rdport #(
+      .INFLIGHT(AXI_MAX_READS)
+  ) u_operand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (op_rd),
+      .window          (cfg.window),
+      .read_data       (read_data),
+      .head_addr       (rd_head_addr[CL_OPERAND]),
+      .head_beats_m1   (rd_head_beats_m1[CL_OPERAND]),
+      .head_tenant     (rd_head_tenant[CL_OPERAND]),
+      .offer           (rd_offer[CL_OPERAND]),
+      .grant           (rd_grant[CL_OPERAND]),
+      .refuse          (refuse[CL_OPERAND]),
+      .refuse_grant    (refuse_grant[CL_OPERAND]),
+      .r_hit           (r_hit[CL_OPERAND]),
+      .r_last          (m_axi_rlast),
+      .r_error         (r_error),
+      .r_done          (r_done[CL_OPERAND]),
+      .open_valid      (open_valid[CL_OPERAND]),
+      .open_tenant     (open_tenant[CL_OPERAND]),
+      .open_slot       (open_slot[CL_OPERAND]),
+      .open_slot_valid (open_slot_valid[CL_OPERAND]),
+      .close_valid     (close_valid[CL_OPERAND]),
+      .close_tenant    (close_tenant[CL_OPERAND]),
+      .close_slot      (close_slot[CL_OPERAND]),
+      .close_slot_valid(close_slot_valid[CL_OPERAND])
+  );
+
+
+  bnp_dma_rdport #(
+      .INFLIGHT(AXI_MAX_READS)
+  ) u_state_rd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (st_rd),
+      .window          (cfg.window),
+      .read_data       (read_data),
+      .head_addr       (rd_head_addr[CL_STATE_RD]),
+      .head_beats_m1   (rd_head_beats_m1[CL_STATE_RD]),
+      .head_tenant     (rd_head_tenant[CL_STATE_RD]),
+      .offer           (rd_offer[CL_STATE_RD]),
+      .grant           (rd_grant[CL_STATE_RD]),
+      .refuse          (refuse[CL_STATE_RD]),
+      .refuse_grant    (refuse_grant[CL_STATE_RD]),
+      .r_hit           (r_hit[CL_STATE_RD]),
+      .r_last          (m_axi_rlast),
+      .r_error         (r_error),
+      .r_done          (r_done[CL_STATE_RD]),
+      .open_valid      (open_valid[CL_STATE_RD]),
+      .open_tenant     (open_tenant[CL_STATE_RD]),
+      .open_slot       (open_slot[CL_STATE_RD]),
+      .open_slot_valid (open_slot_valid[CL_STATE_RD]),
+      .close_valid     (close_valid[CL_STATE_RD]),
+      .close_tenant    (close_tenant[CL_STATE_RD]),
+      .close_slot      (close_slot[CL_STATE_RD]),
+      .close_slot_valid(close_slot_valid[CL_STATE_RD])
+  );
+
+
+  bnp_dma_wrport u_state_wr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (st_wr),
+      .window          (cfg.window),
+      .head_addr       (wr_head_addr[0]),
+      .head_beats_m1   (wr_head_beats_m1[0]),
+      .head_tenant     (wr_head_tenant[0]),
+      .offer           (wr_offer[0]),
+      .grant           (wr_grant[0]),
+      .refuse          (refuse[RD_CLIENTS+0]),
+      .refuse_grant    (refuse_grant[RD_CLIENTS+0]),
+      .fill_open       (fill_open[0]),
+      .fill_bank       (fill_bank[0]),
+      .drain_bank      (drain_bank[0]),
+      .read_en         (buffer_read[0]),
+      .read_data       (buffer_data[0]),
+      .read_strb       (buffer_strb[0]),
+      .b_hit           (b_hit[0]),
+      .b_error         (b_error),
+      .open_valid      (open_valid[RD_CLIENTS+0]),
+      .open_tenant     (open_tenant[RD_CLIENTS+0]),
+      .open_slot       (open_slot[RD_CLIENTS+0]),
+      .open_slot_valid (open_slot_valid[RD_CLIENTS+0]),
+      .close_valid     (close_valid[RD_CLIENTS+0]),
+      .close_tenant    (close_tenant[RD_CLIENTS+0]),
+      .close_slot      (close_slot[RD_CLIENTS+0]),
+      .close_slot_valid(close_slot_valid[RD_CLIENTS+0])
+  );
+
+
+  bnp_dma_wrport u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port            (cpl_wr),
+      .window          (cfg.window),
+      .head_addr       (wr_head_addr[1]),
+      .head_beats_m1   (wr_head_beats_m1[1]),
+      .head_tenant     (wr_head_tenant[1]),
+      .offer           (wr_offer[1]),
+      .grant           (wr_grant[1]),
+      .refuse          (refuse[RD_CLIENTS+1]),
+      .refuse_grant    (refuse_grant[RD_CLIENTS+1]),
+      .fill_open       (fill_open[1]),
+      .fill_bank       (fill_bank[1]),
+      .drain_bank      (drain_bank[1]),
+      .read_en         (buffer_read[1]),
+      .read_data       (buffer_data[1]),
+      .read_strb       (buffer_strb[1]),
+      .b_hit           (b_hit[1]),
+      .b_error         (b_error),
+      .open_valid      (open_valid[RD_CLIENTS+1]),
+      .open_tenant     (open_tenant[RD_CLIENTS+1]),
+      .open_slot       (open_slot[RD_CLIENTS+1]),
+      .open_slot_valid (open_slot_valid[RD_CLIENTS+1]),
+      .close_valid     (close_valid[RD_CLIENTS+1]),
+      .close_tenant    (close_tenant[RD_CLIENTS+1]),
+      .close_slot      (close_slot[RD_CLIENTS+1]),
+      .close_slot_valid(close_slot_valid[RD_CLIENTS+1])
+  );
+
+
+  // read address arbitration, weight stream first
+  logic [   READS_W-1:0] reads_open;
+  logic                  ar_free;
+  logic                  ar_open;
+  logic                  weight_first;
+  logic [RD_CLIENTS-1:0] rotate_grant;
+
+  assign ar_open = rst_n && !quiet && ar_free && (reads_open < READS_W'(AXI_MAX_READS));
+  assign weight_first = rd_offer[CL_WEIGHT];
+
+  bnp_dma_rr #(
+      .N(RD_CLIENTS)
+  ) u_read_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT)),
+      .enable (ar_open && !weight_first),
+      .grant  (rotate_grant)
+  );
+
+  always_comb begin
+    rd_grant = rotate_grant;
+    if (ar_open && weight_first) begin
+      rd_grant = RD_CLIENTS'(1) << CL_WEIGHT;
+    end
+  end
+
+  logic                           ar_load;
+  logic [           AXI_ID_W-1:0] ar_id;
+  logic [AXI_ADDR_W-1:BEAT_SHIFT] ar_addr;
+  logic [            BURST_W-1:0] ar_beats_m1;
+  logic [           TENANT_W-1:0] ar_tenant;
+
+  always_comb begin
+    ar_load     = |rd_grant;
+    ar_id       = '0;
+    ar_addr     = '0;
+    ar_beats_m1 = '0;
+    ar_tenant   = '0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (rd_grant[c]) begin
+        ar_id       = ar_id | AXI_ID_W'(c);
+        ar_addr     = ar_addr | rd_head_addr[c];
+        ar_beats_m1 = ar_beats_m1 | rd_head_beats_m1[c];
+        ar_tenant   = ar_tenant | rd_head_tenant[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open <= '0;
+    end else begin
+      reads_open <= reads_open + READS_W'(ar_load) - READS_W'(|r_done);
+    end
+  end
+
+  // write address arbitration
+  logic [WRITES_W-1:0] writes_open;
+  logic                aw_free;
+  logic                aw_open;
+  logic                aw_accept;
+
+  assign aw_open = rst_n && !quiet && aw_free && (writes_open < WRITES_W'(AXI_MAX_WRITES));
+
+  bnp_dma_rr #(
+      .N(WR_CLIENTS)
+  ) u_write_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(wr_offer),
+      .enable (aw_open),
+      .grant  (wr_grant)
+  );
+
+  logic                           aw_load;
+  logic                           aw_client;
+  logic [AXI_ADDR_W-1:BEAT_SHIFT] aw_addr;
+  logic [            BURST_W-1:0] aw_beats_m1;
+  logic [           TENANT_W-1:0] aw_tenant;
+
+  assign aw_load     = |wr_grant;
+  assign aw_client   = wr_grant[1];
+  assign aw_addr     = wr_head_addr[aw_client];
+  assign aw_beats_m1 = wr_head_beats_m1[aw_client];
+  assign aw_tenant   = wr_head_tenant[aw_client];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= '0;
+    end else begin
+      writes_open <= writes_open + WRITES_W'(aw_load) - WRITES_W'(|b_hit);
+    end
+  end
+
+  // denied bursts of every client, one per cycle
+  logic [TENANT_W-1:0] refuse_tenant;
+
+  bnp_dma_rr #(
+      .N(PORTS)
+  ) u_refuse_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(refuse),
+      .enable (rst_n && !quiet),
+      .grant  (refuse_grant)
+  );
+
+  always_comb begin
+    refuse_tenant = '0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (refuse_grant[c]) begin
+        refuse_tenant = refuse_tenant | rd_head_tenant[c];
+      end
+    end
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      if (refuse_grant[RD_CLIENTS+w]) begin
+        refuse_tenant = refuse_tenant | wr_head_tenant[w];
+      end
+    end
+  end
+
+  // write data
+  logic                  feed_valid;
+  logic [AXI_DATA_W-1:0] feed_data;
+  logic [AXI_STRB_W-1:0] feed_strb;
+  logic                  feed_ready;
+
+  // An address accepted in the quiet period is left over from before the reset,
+  // and the bus stage sends its beats without us.
+  bnp_dma_wfeed u_wfeed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .aw_accept  (aw_accept && !quiet),
+      .aw_client  (m_axi_awid == AXI_ID_W'(CL_CPL)),
+      .aw_beats_m1(m_axi_awlen[BURST_W-1:0]),
+      .fill_open  (fill_open),
+      .fill_bank  (fill_bank),
+      .drain_bank (drain_bank),
+      .read_en    (buffer_read),
+      .read_data  (buffer_data),
+      .read_strb  (buffer_strb),
+      .feed_valid (feed_valid),
+      .feed_data  (feed_data),
+      .feed_strb  (feed_strb),
+      .feed_ready (feed_ready)
+  );
+
+  // bus stage
+  bnp_dma_bus u_bus (
+      .clk          (clk),
+      .axi_rst_n    (axi_rst_n),
+      .rst_n        (rst_n),
+      .ar_load      (ar_load),
+      .ar_id        (ar_id),
+      .ar_addr      (ar_addr),
+      .ar_beats_m1  (ar_beats_m1),
+      .ar_free      (ar_free),
+      .aw_load      (aw_load),
+      .aw_id        (aw_client ? AXI_ID_W'(CL_CPL) : AXI_ID_W'(CL_STATE_WR)),
+      .aw_addr      (aw_addr),
+      .aw_beats_m1  (aw_beats_m1),
+      .aw_free      (aw_free),
+      .aw_accept    (aw_accept),
+      .feed_valid   (feed_valid),
+      .feed_data    (feed_data),
+      .feed_strb    (feed_strb),
+      .feed_ready   (feed_ready),
+      .idle         (bus_idle),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast)
+  );
+
+  // token buckets
+  logic [1:0]               charge_valid;
+  logic [1:0][TENANT_W-1:0] charge_tenant;
+  logic [1:0][ BURST_W-1:0] charge_beats_m1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_valid <= '0;
+    end else begin
+      charge_valid <= {aw_load && aw_client, rd_grant[CL_DESC]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charge_tenant   <= {aw_tenant, rd_head_tenant[CL_DESC]};
+    charge_beats_m1 <= {aw_beats_m1, rd_head_beats_m1[CL_DESC]};
+  end
+
+  bnp_dma_bucket u_bucket (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bucket         (cfg.bucket),
+      .take_valid     (dmactl.take_valid),
+      .take_tenant    (dmactl.take_tenant),
+      .take_bytes     (dmactl.take_bytes),
+      .charge_valid   (charge_valid),
+      .charge_tenant  (charge_tenant),
+      .charge_beats_m1(charge_beats_m1),
+      .bucket_ok      (dmactl.bucket_ok)
+  );
+
+  // outstanding requests
+  bnp_dma_busy #(
+      .PORTS(PORTS)
+  ) u_busy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open_valid      (open_valid),
+      .open_tenant     (open_tenant),
+      .open_slot       (open_slot),
+      .open_slot_valid (open_slot_valid),
+      .close_valid     (close_valid),
+      .close_tenant    (close_tenant),
+      .close_slot      (close_slot),
+      .close_slot_valid(close_slot_valid),
+      .tenant_busy     (dmactl.tenant_busy),
+      .slot_busy       (dmactl.slot_busy)
+  );
+
+  // counter events
+  logic                count_rd_valid;
+  logic [TENANT_W-1:0] count_rd_tenant;
+  logic [ AXI_LEN_W:0] count_rd_beats;
+  logic                count_wr_valid;
+  logic [TENANT_W-1:0] count_wr_tenant;
+  logic [ AXI_LEN_W:0] count_wr_beats;
+  logic                count_deny_valid;
+  logic [TENANT_W-1:0] count_deny_tenant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_rd_valid   <= 1'b0;
+      count_wr_valid   <= 1'b0;
+      count_deny_valid <= 1'b0;
+    end else begin
+      count_rd_valid   <= ar_load;
+      count_wr_valid   <= aw_load;
+      count_deny_valid <= |refuse_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_rd_tenant   <= ar_tenant;
+    count_rd_beats    <= (AXI_LEN_W + 1)'(ar_beats_m1) + 1'b1;
+    count_wr_tenant   <= aw_tenant;
+    count_wr_beats    <= (AXI_LEN_W + 1)'(aw_beats_m1) + 1'b1;
+    count_deny_tenant <= refuse_tenant;
+  end
+
+  assign cnt.rd_valid    = count_rd_valid;
+  assign cnt.rd_tenant   = count_rd_tenant;
+  assign cnt.rd_beats    = count_rd_beats;
+  assign cnt.wr_valid    = count_wr_valid;
+  assign cnt.wr_tenant   = count_wr_tenant;
+  assign cnt.wr_beats    = count_wr_beats;
+  assign cnt.deny_valid  = count_deny_valid;
+  assign cnt.deny_tenant = count_deny_tenant;
+
+endmodule

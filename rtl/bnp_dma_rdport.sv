@@ -1,0 +1,191 @@
+// Read side of one DMA client: splitter and firewall, the list of its bursts on the
+// bus, and the beat register towards the client. Bus beats of the client's own ID
+// arrive in order and pass straight through. A denied burst waits at the head until
+// every earlier burst of the client has returned, then plays out its error beats,
+// so it needs no data buffer and keeps its place in the beat order.
+module bnp_dma_rdport
+  import bnp_pkg::*;
+#(
+    parameter  int INFLIGHT = 32,
+    localparam int BURST_W  = $clog2(AXI_MAX_BEATS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    bnp_dma_rd_if.dma port,
+
+    input window_t [   TENANTS-1:0][WINDOWS-1:0] window,
+    input logic    [AXI_DATA_W-1:0]              read_data,
+
+    // head burst
+    output logic [AXI_ADDR_W-1:BEAT_SHIFT] head_addr,
+    output logic [            BURST_W-1:0] head_beats_m1,
+    output logic [           TENANT_W-1:0] head_tenant,
+
+    // address channel
+    output logic offer,
+    input  logic grant,
+
+    // denied bursts
+    output logic refuse,
+    input  logic refuse_grant,
+
+    // bus beats of this ID
+    input  logic r_hit,
+    input  logic r_last,
+    input  logic r_error,
+    output logic r_done,
+
+    // request accounting
+    output logic                open_valid,
+    output logic [TENANT_W-1:0] open_tenant,
+    output logic [  SLOT_W-1:0] open_slot,
+    output logic                open_slot_valid,
+    output logic                close_valid,
+    output logic [TENANT_W-1:0] close_tenant,
+    output logic [  SLOT_W-1:0] close_slot,
+    output logic                close_slot_valid
+);
+
+  typedef struct packed {
+    logic last;
+    logic [TENANT_W-1:0] tenant;
+    logic [SLOT_W-1:0] slot;
+    logic slot_valid;
+  } issued_t;
+
+  logic head_valid;
+  logic head_denied;
+  logic head_slot_valid;
+  logic head_last;
+  logic [SLOT_W-1:0] head_slot;
+
+  bnp_dma_split #(
+      .WRITE(1'b0)
+  ) u_split (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_valid       (port.req_valid),
+      .req             (port.req),
+      .req_ready       (port.req_ready),
+      .window          (window),
+      .burst_valid     (head_valid),
+      .burst_addr      (head_addr),
+      .burst_beats_m1  (head_beats_m1),
+      .burst_tenant    (head_tenant),
+      .burst_slot      (head_slot),
+      .burst_slot_valid(head_slot_valid),
+      .burst_last      (head_last),
+      .burst_denied    (head_denied),
+      .burst_pop       (grant || refuse_grant)
+  );
+
+  assign open_valid      = port.req_valid && port.req_ready;
+  assign open_tenant     = port.req.tenant;
+  assign open_slot       = port.req.slot;
+  assign open_slot_valid = port.req.slot_valid;
+
+  // bursts on the bus, oldest first
+  issued_t issued_head;
+  logic    issued_empty;
+  logic    issued_full;
+  logic    deliver;
+
+  bnp_dma_fifo #(
+      .WIDTH($bits(issued_t)),
+      .DEPTH(INFLIGHT)
+  ) u_issued (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (grant),
+      .push_data({head_last, head_tenant, head_slot, head_slot_valid}),
+      .pop      (deliver && r_last),
+      .head     (issued_head),
+      .empty    (issued_empty),
+      .full     (issued_full),
+      .count    ()
+  );
+
+  assign deliver = r_hit && !issued_empty;
+  assign r_done  = deliver && r_last;
+
+  // error beats of a denied burst
+  logic                refuse_active;
+  logic [ BURST_W-1:0] refuse_left;
+  logic                refuse_req_last;
+  logic [TENANT_W-1:0] refuse_tenant;
+  logic [  SLOT_W-1:0] refuse_slot;
+  logic                refuse_slot_valid;
+
+  assign offer  = head_valid && !head_denied && !refuse_active && !issued_full;
+  assign refuse = head_valid && head_denied && !refuse_active && issued_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_active <= 1'b0;
+    end else if (refuse_grant) begin
+      refuse_active <= 1'b1;
+    end else if (refuse_left == '0) begin
+      refuse_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refuse_grant) begin
+      refuse_left       <= head_beats_m1;
+      refuse_req_last   <= head_last;
+      refuse_tenant     <= head_tenant;
+      refuse_slot       <= head_slot;
+      refuse_slot_valid <= head_slot_valid;
+    end else if (refuse_active) begin
+      refuse_left <= refuse_left - 1'b1;
+    end
+  end
+
+  // beat register
+  logic                    beat_valid;
+  logic                    beat_last;
+  dma_err_e                beat_err;
+  logic                    beat_zero;
+  logic     [TENANT_W-1:0] beat_tenant;
+  logic     [  SLOT_W-1:0] beat_slot;
+  logic                    beat_slot_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= deliver || refuse_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver) begin
+      beat_last       <= r_last && issued_head.last;
+      beat_err        <= r_error ? DE_BUS : DE_OK;
+      beat_zero       <= 1'b0;
+      beat_tenant     <= issued_head.tenant;
+      beat_slot       <= issued_head.slot;
+      beat_slot_valid <= issued_head.slot_valid;
+    end else if (refuse_active) begin
+      beat_last       <= (refuse_left == '0) && refuse_req_last;
+      beat_err        <= DE_WINDOW;
+      beat_zero       <= 1'b1;
+      beat_tenant     <= refuse_tenant;
+      beat_slot       <= refuse_slot;
+      beat_slot_valid <= refuse_slot_valid;
+    end
+  end
+
+  // Error beats carry zeros, never the shared read data of another client.
+  assign port.beat_valid  = beat_valid;
+  assign port.beat_data   = beat_zero ? '0 : read_data;
+  assign port.beat_last   = beat_last;
+  assign port.beat_err    = beat_err;
+
+  assign close_valid      = beat_valid && beat_last;
+  assign close_tenant     = beat_tenant;
+  assign close_slot       = beat_slot;
+  assign close_slot_valid = beat_slot_valid;
+
+endmodule

@@ -1,0 +1,28 @@
+// Bound checks of the DMA read ports: one beat source at a time, no stray beats
+module bnp_dma_rdport_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic deliver,
+    input logic refuse_active,
+    input logic r_hit,
+    input logic issued_empty
+);
+
+  // error beats never meet bus beats of the same client
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && refuse_active));
+
+  // every bus beat belongs to a burst we sent
+  a_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) r_hit |-> !issued_empty);
+
+endmodule
+
+bind bnp_dma_rdport bnp_dma_rdport_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .deliver      (deliver),
+    .refuse_active(refuse_active),
+    .r_hit        (r_hit),
+    .issued_empty (issued_empty)
+);

@@ -1,0 +1,112 @@
+// Bound checks of the DMA: AXI4 master rules, limits, quiet period
+module bnp_dma_sva
+  import bnp_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  axi_rst_n,
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [ AXI_LEN_W-1:0] arlen,
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [ AXI_LEN_W-1:0] awlen,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [AXI_DATA_W-1:0] wdata,
+    input logic [AXI_STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  rready,
+    input logic                  bready,
+    input logic                  quiet,
+    input logic                  ar_load,
+    input logic                  aw_load,
+    input logic [           5:0] reads_open,
+    input logic [           4:0] writes_open,
+    input logic [RD_CLIENTS-1:0] rd_grant,
+    input logic [WR_CLIENTS-1:0] wr_grant
+);
+
+  // valid and payload held until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen}
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!axi_rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+
+  // WVALID stays up inside a burst
+  a_w_gapless :
+  assert property (@(posedge clk) disable iff (!axi_rst_n) wvalid && wready && !wlast |=> wvalid);
+
+  // burst shape
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    arvalid |-> arlen < AXI_LEN_W'(AXI_MAX_BEATS) && araddr[BEAT_SHIFT-1:0] == '0 &&
+    7'(araddr[PAGE_4K_SHIFT-1:BEAT_SHIFT]) + 7'(arlen) < 7'(64));
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    awvalid |-> awlen < AXI_LEN_W'(AXI_MAX_BEATS) && awaddr[BEAT_SHIFT-1:0] == '0 &&
+    7'(awaddr[PAGE_4K_SHIFT-1:BEAT_SHIFT]) + 7'(awlen) < 7'(64));
+
+  // responses taken exactly while out of reset
+  a_ready :
+  assert property (@(posedge clk) rready == rst_n && bready == rst_n);
+
+  // nothing new during reset or the quiet period
+  a_quiet :
+  assert property (@(posedge clk) (quiet || !rst_n) |-> !ar_load && !aw_load);
+
+  // outstanding limits and one grant per channel
+  a_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 6'(AXI_MAX_READS));
+  a_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 5'(AXI_MAX_WRITES));
+  a_rd_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_grant));
+  a_wr_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant));
+
+endmodule
+
+bind bnp_dma bnp_dma_sva u_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .axi_rst_n  (axi_rst_n),
+    .arvalid    (m_axi_arvalid),
+    .arready    (m_axi_arready),
+    .arid       (m_axi_arid),
+    .araddr     (m_axi_araddr),
+    .arlen      (m_axi_arlen),
+    .awvalid    (m_axi_awvalid),
+    .awready    (m_axi_awready),
+    .awid       (m_axi_awid),
+    .awaddr     (m_axi_awaddr),
+    .awlen      (m_axi_awlen),
+    .wvalid     (m_axi_wvalid),
+    .wready     (m_axi_wready),
+    .wdata      (m_axi_wdata),
+    .wstrb      (m_axi_wstrb),
+    .wlast      (m_axi_wlast),
+    .rready     (m_axi_rready),
+    .bready     (m_axi_bready),
+    .quiet      (quiet),
+    .ar_load    (ar_load),
+    .aw_load    (aw_load),
+    .reads_open (reads_open),
+    .writes_open(writes_open),
+    .rd_grant   (rd_grant),
+    .wr_grant   (wr_grant)
+);

@@ -1,0 +1,304 @@
+// Write side of one DMA client: splitter and firewall, the write buffer, and the
+// response queue. Data beats fill the buffer burst by burst, and a burst is offered
+// to the address channel only once all its beats are in. Beats of a denied burst are
+// accepted and dropped. Every burst, sent or denied, enters the response queue in
+// order, and each request gets one response carrying the worst error of its bursts.
+module bnp_dma_wrport
+  import bnp_pkg::*;
+#(
+    parameter int BUFFER_ROWS = 64,
+    localparam int BURST_W = $clog2(AXI_MAX_BEATS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    bnp_dma_wr_if.dma port,
+
+    input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+
+    // head burst with all its data buffered
+    output logic [AXI_ADDR_W-1:BEAT_SHIFT] head_addr,
+    output logic [            BURST_W-1:0] head_beats_m1,
+    output logic [           TENANT_W-1:0] head_tenant,
+
+    // address channel
+    output logic offer,
+    input  logic grant,
+
+    // denied bursts
+    output logic refuse,
+    input  logic refuse_grant,
+
+    // buffer reads for the write data channel, data one cycle later
+    output logic                  fill_open,
+    output logic                  fill_bank,
+    output logic                  drain_bank,
+    input  logic                  read_en,
+    output logic [AXI_DATA_W-1:0] read_data,
+    output logic [AXI_STRB_W-1:0] read_strb,
+
+    // responses of this ID
+    input logic b_hit,
+    input logic b_error,
+
+    // request accounting
+    output logic                open_valid,
+    output logic [TENANT_W-1:0] open_tenant,
+    output logic [  SLOT_W-1:0] open_slot,
+    output logic                open_slot_valid,
+    output logic                close_valid,
+    output logic [TENANT_W-1:0] close_tenant,
+    output logic [  SLOT_W-1:0] close_slot,
+    output logic                close_slot_valid
+);
+
+  localparam int BUFFER_BEATS = 2 * BUFFER_ROWS;
+  localparam int BEAT_PTR_W = $clog2(BUFFER_BEATS);
+  localparam int ENTRY_W = AXI_STRB_W + AXI_DATA_W;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:BEAT_SHIFT] addr;
+    logic [BURST_W-1:0] beats_m1;
+    logic [TENANT_W-1:0] tenant;
+    logic [SLOT_W-1:0] slot;
+    logic slot_valid;
+    logic last;
+    logic denied;
+  } burst_t;
+
+  typedef struct packed {
+    logic denied;
+    logic last;
+    logic [TENANT_W-1:0] tenant;
+    logic [SLOT_W-1:0] slot;
+    logic slot_valid;
+  } sent_t;
+
+  // bursts waiting for data
+  burst_t filling;
+  logic   filling_valid;
+  logic   filling_pop;
+
+  bnp_dma_split #(
+      .WRITE(1'b1)
+  ) u_split (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_valid       (port.req_valid),
+      .req             (port.req),
+      .req_ready       (port.req_ready),
+      .window          (window),
+      .burst_valid     (filling_valid),
+      .burst_addr      (filling.addr),
+      .burst_beats_m1  (filling.beats_m1),
+      .burst_tenant    (filling.tenant),
+      .burst_slot      (filling.slot),
+      .burst_slot_valid(filling.slot_valid),
+      .burst_last      (filling.last),
+      .burst_denied    (filling.denied),
+      .burst_pop       (filling_pop)
+  );
+
+  assign open_valid      = port.req_valid && port.req_ready;
+  assign open_tenant     = port.req.tenant;
+  assign open_slot       = port.req.slot;
+  assign open_slot_valid = port.req.slot_valid;
+
+  // data intake
+  logic [BEAT_PTR_W-1:0] fill_ptr;
+  logic [BEAT_PTR_W-1:0] drain_ptr;
+  logic [  BEAT_PTR_W:0] used;
+  logic [   BURST_W-1:0] fill_beat;
+  logic                  ready_full;
+  logic                  bank_taken;
+  logic                  take;
+  logic                  store;
+
+  // The drain side wins a bank conflict inside a burst, so a burst on the bus never
+  // waits for data. On the first beat of a burst it yields to a beat being written.
+  assign fill_open = port.data_valid && filling_valid && !ready_full && !filling.denied &&
+      (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS));
+  assign fill_bank = fill_ptr[0];
+  assign drain_bank = drain_ptr[0];
+  assign bank_taken = read_en && (drain_ptr[0] == fill_ptr[0]);
+  assign port.data_ready = filling_valid && !ready_full &&
+      (filling.denied || (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS) && !bank_taken));
+  assign take = port.data_valid && port.data_ready;
+  assign store = take && !filling.denied;
+  assign filling_pop = take && (fill_beat == filling.beats_m1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_ptr  <= '0;
+      drain_ptr <= '0;
+      used      <= '0;
+      fill_beat <= '0;
+    end else begin
+      if (store) begin
+        fill_ptr <= fill_ptr + 1'b1;
+      end
+      if (read_en) begin
+        drain_ptr <= drain_ptr + 1'b1;
+      end
+      used <= used + (BEAT_PTR_W + 1)'(store) - (BEAT_PTR_W + 1)'(read_en);
+      if (filling_pop) begin
+        fill_beat <= '0;
+      end else if (take) begin
+        fill_beat <= fill_beat + 1'b1;
+      end
+    end
+  end
+
+  // write buffer, two banks by beat parity
+  logic [1:0][ENTRY_W-1:0] bank_rdata;
+  logic                    read_bank;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic write_here;
+    logic read_here;
+
+    assign write_here = store && (fill_ptr[0] == 1'(bank));
+    assign read_here  = read_en && (drain_ptr[0] == 1'(bank));
+
+    bnp_ram_1p #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(BUFFER_ROWS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (write_here || read_here),
+        .we   (write_here),
+        .addr (write_here ? fill_ptr[BEAT_PTR_W-1:1] : drain_ptr[BEAT_PTR_W-1:1]),
+        .wdata({port.strb, port.data}),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      read_bank <= drain_ptr[0];
+    end
+  end
+
+  assign {read_strb, read_data} = bank_rdata[read_bank];
+
+  // bursts with all data in
+  logic   head_valid;
+  burst_t ready_head;
+  logic   ready_empty;
+  logic   sent_full;
+
+  bnp_dma_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(8)
+  ) u_ready (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (filling_pop),
+      .push_data(filling),
+      .pop      (grant || refuse_grant),
+      .head     (ready_head),
+      .empty    (ready_empty),
+      .full     (ready_full),
+      .count    ()
+  );
+
+  assign head_valid    = !ready_empty;
+  assign head_addr     = ready_head.addr;
+  assign head_beats_m1 = ready_head.beats_m1;
+  assign head_tenant   = ready_head.tenant;
+
+  assign offer         = head_valid && !ready_head.denied && !sent_full;
+  assign refuse        = head_valid && ready_head.denied && !sent_full;
+
+  // bursts awaiting their response, oldest first
+  sent_t sent_head;
+  logic  sent_empty;
+  logic  reply_error;
+  logic  reply_empty;
+  logic  retire;
+
+  bnp_dma_fifo #(
+      .WIDTH($bits(sent_t)),
+      .DEPTH(32)
+  ) u_sent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(grant || refuse_grant),
+      .push_data({
+        refuse_grant, ready_head.last, ready_head.tenant, ready_head.slot, ready_head.slot_valid
+      }),
+      .pop(retire),
+      .head(sent_head),
+      .empty(sent_empty),
+      .full(sent_full),
+      .count()
+  );
+
+  // Responses are queued because a denied burst ahead of them retires first.
+  bnp_dma_fifo #(
+      .WIDTH(1),
+      .DEPTH(AXI_MAX_WRITES)
+  ) u_replies (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (b_hit),
+      .push_data(b_error),
+      .pop      (retire && !sent_head.denied),
+      .head     (reply_error),
+      .empty    (reply_empty),
+      .full     (),
+      .count    ()
+  );
+
+  // one response per request
+  dma_err_e                burst_err;
+  dma_err_e                worst_err;
+  dma_err_e                request_err;
+  logic                    resp_valid;
+  dma_err_e                resp_err;
+  logic     [TENANT_W-1:0] resp_tenant;
+  logic     [  SLOT_W-1:0] resp_slot;
+  logic                    resp_slot_valid;
+
+  assign retire = !sent_empty && (sent_head.denied || !reply_empty);
+
+  always_comb begin
+    burst_err = DE_OK;
+    if (sent_head.denied) begin
+      burst_err = DE_WINDOW;
+    end else if (reply_error) begin
+      burst_err = DE_BUS;
+    end
+    worst_err = (burst_err > request_err) ? burst_err : request_err;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_err <= DE_OK;
+      resp_valid  <= 1'b0;
+    end else begin
+      resp_valid <= retire && sent_head.last;
+      if (retire) begin
+        request_err <= sent_head.last ? DE_OK : worst_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire && sent_head.last) begin
+      resp_err        <= worst_err;
+      resp_tenant     <= sent_head.tenant;
+      resp_slot       <= sent_head.slot;
+      resp_slot_valid <= sent_head.slot_valid;
+    end
+  end
+
+  assign port.resp_valid  = resp_valid;
+  assign port.resp_err    = resp_err;
+
+  assign close_valid      = resp_valid;
+  assign close_tenant     = resp_tenant;
+  assign close_slot       = resp_slot;
+  assign close_slot_valid = resp_slot_valid;
+
+endmodule
