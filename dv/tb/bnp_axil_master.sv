@@ -1,0 +1,213 @@
+// AXI4-Lite master with random address/data skew and response back-pressure
+module bnp_axil_master (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [16:0] awaddr,
+    output logic [ 2:0] awprot,
+    output logic        wvalid,
+    input  logic        wready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    input  logic        bvalid,
+    output logic        bready,
+    input  logic [ 1:0] bresp,
+    output logic        arvalid,
+    input  logic        arready,
+    output logic [16:0] araddr,
+    output logic [ 2:0] arprot,
+    input  logic        rvalid,
+    output logic        rready,
+    input  logic [31:0] rdata,
+    input  logic [ 1:0] rresp
+);
+  import bnp_tb_pkg::*;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  int skew_max = 3;
+  int backpressure_max = 3;
+  int timeout = 10_000;
+  bit busy = 0;
+  longint cycle = 0;
+  longint writes = 0;
+  longint reads = 0;
+  longint protocol_errors = 0;
+  longint last_write_cycle = 0;
+
+  logic b_held;
+  logic r_held;
+  logic [1:0] b_payload;
+  logic [33:0] r_payload;
+  bit write_open = 0;
+  bit read_open = 0;
+  bit reset_seen = 0;
+  logic previous_rst_n = 0;
+
+  initial begin
+    awvalid = 0;
+    wvalid = 0;
+    bready = 0;
+    arvalid = 0;
+    rready = 0;
+    awprot = 0;
+    arprot = 0;
+    b_held = 0;
+    r_held = 0;
+  end
+
+  function automatic void violation(string what);
+    protocol_errors++;
+    $error("AXI4-Lite master: %s at cycle %0d", what, cycle);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    previous_rst_n <= rst_n;
+    if (!rst_n) reset_seen <= 1;
+  end
+
+  // Response rules of the slave, whose outputs mean nothing before its first reset
+  always @(posedge clk) begin
+    if (!reset_seen) begin
+      b_held <= 0;
+      r_held <= 0;
+    end else begin
+      slave_rules();
+    end
+  end
+
+  task automatic slave_rules();
+    if (b_held && (!bvalid || bresp != b_payload)) violation("B changed before ready");
+    if (r_held && (!rvalid || {rdata, rresp} != r_payload)) violation("R changed before ready");
+    if (bvalid && !bready && !write_open) violation("B without a write");
+    if (rvalid && !rready && !read_open) violation("R without a read");
+    if (!rst_n && !previous_rst_n && (bvalid || rvalid)) violation("response during reset");
+    b_held <= bvalid && !bready;
+    r_held <= rvalid && !rready;
+    b_payload <= bresp;
+    r_payload <= {rdata, rresp};
+  endtask
+
+  function automatic int pick(int limit);
+    return limit > 0 ? int'($urandom_range(limit)) : 0;
+  endfunction
+
+  // Signals change on the falling edge, so the slave samples them cleanly on the rising edge.
+  // With immediate set the caller is already at a falling edge and the request goes out at once.
+  longint parked_time = -1;
+
+  task automatic sync(bit immediate);
+    if (!immediate && $time != parked_time) @(negedge clk);
+  endtask
+
+  task automatic write(input logic [16:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                       input logic [3:0] strobe = 4'hF, input bit immediate = 0);
+    int aw_delay = immediate ? 0 : pick(skew_max);
+    int w_delay = immediate ? 0 : pick(skew_max);
+    int b_delay = immediate ? 0 : pick(backpressure_max);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int waited = 0;
+    wait (!busy);
+    busy = 1;
+    write_open = 1;
+    sync(immediate);
+    while (!(aw_done && w_done)) begin
+      if (!aw_done && aw_delay == 0) begin
+        awvalid = 1;
+        awaddr = addr;
+      end
+      if (!w_done && w_delay == 0) begin
+        wvalid = 1;
+        wdata = data;
+        wstrb = strobe;
+      end
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      @(negedge clk);
+      if (aw_done) awvalid = 0;
+      if (w_done) wvalid = 0;
+      if (aw_delay > 0) aw_delay--;
+      if (w_delay > 0) w_delay--;
+      if (++waited > timeout) $fatal(1, "AXI4-Lite write to %h not accepted", addr);
+    end
+    last_write_cycle = cycle;
+    while (1) begin
+      if (b_delay == 0) bready = 1;
+      else b_delay--;
+      @(posedge clk);
+      if (bvalid && bready) break;
+      @(negedge clk);
+      if (++waited > timeout) $fatal(1, "AXI4-Lite write to %h not answered", addr);
+    end
+    resp = bresp;
+    @(negedge clk);
+    bready = 0;
+    parked_time = $time;
+    write_open = 0;
+    writes++;
+    busy = 0;
+  endtask
+
+  task automatic read(input logic [16:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                      input bit immediate = 0);
+    int ar_delay = immediate ? 0 : pick(skew_max);
+    int r_delay = immediate ? 0 : pick(backpressure_max);
+    int waited = 0;
+    wait (!busy);
+    busy = 1;
+    read_open = 1;
+    sync(immediate);
+    repeat (ar_delay) @(negedge clk);
+    arvalid = 1;
+    araddr = addr;
+    while (1) begin
+      @(posedge clk);
+      if (arready) break;
+      if (++waited > timeout) $fatal(1, "AXI4-Lite read of %h not accepted", addr);
+    end
+    @(negedge clk);
+    arvalid = 0;
+    while (1) begin
+      if (r_delay == 0) rready = 1;
+      else r_delay--;
+      @(posedge clk);
+      if (rvalid && rready) break;
+      @(negedge clk);
+      if (++waited > timeout) $fatal(1, "AXI4-Lite read of %h not answered", addr);
+    end
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 0;
+    parked_time = $time;
+    read_open = 0;
+    reads++;
+    busy = 0;
+  endtask
+
+  // Register access by header name, failing on an error response
+  task automatic reg_write(input int unsigned addr, input logic [31:0] data);
+    logic [1:0] resp;
+    write(17'(addr), data, resp);
+    if (resp != OKAY) $error("write of %h to %h answered %0d", data, addr, resp);
+  endtask
+
+  task automatic reg_read(input int unsigned addr, output logic [31:0] data);
+    logic [1:0] resp;
+    read(17'(addr), data, resp);
+    if (resp != OKAY) $error("read of %h answered %0d", addr, resp);
+  endtask
+
+  task automatic reg_read64(input int unsigned addr, output longint unsigned data);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(addr, low);
+    reg_read(addr + 4, high);
+    data = {high, low};
+  endtask
+endmodule

@@ -1,0 +1,461 @@
+// Top-level bench body, included inside each tb_<name> module
+
+import bnp_tb_pkg::*;
+import bnp_ref_pkg::*;
+
+`ifdef BNP_PNR
+localparam int LANES = 4;
+localparam int STREAMS = 8;
+`else
+localparam int LANES = 16;
+localparam int STREAMS = 64;
+`endif
+
+logic clk = 0;
+logic rst_n = 0;
+logic axi_rst_n = 0;
+longint cycle = 0;
+longint watchdog_limit = 5_000_000;
+int errors = 0;
+
+always #1 clk = ~clk;
+
+always @(posedge clk) begin
+  cycle <= cycle + 1;
+  if (cycle > watchdog_limit) $fatal(1, "watchdog expired at cycle %0d", cycle);
+end
+
+function automatic void check(bit condition, string what);
+  if (!condition) begin
+    errors++;
+    $error("%s", what);
+  end
+endfunction
+
+// Ports of the block
+logic s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready;
+logic s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready;
+logic [16:0] s_axil_awaddr, s_axil_araddr;
+logic [2:0] s_axil_awprot, s_axil_arprot;
+logic [31:0] s_axil_wdata, s_axil_rdata;
+logic [3:0] s_axil_wstrb;
+logic [1:0] s_axil_bresp, s_axil_rresp;
+
+logic m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, m_axi_wlast, m_axi_bvalid, m_axi_bready;
+logic m_axi_arvalid, m_axi_arready, m_axi_rvalid, m_axi_rready, m_axi_rlast;
+logic [3:0] m_axi_awid, m_axi_bid, m_axi_arid, m_axi_rid, m_axi_awcache, m_axi_arcache;
+logic [39:0] m_axi_awaddr, m_axi_araddr;
+logic [7:0] m_axi_awlen, m_axi_arlen;
+logic [2:0] m_axi_awsize, m_axi_arsize, m_axi_awprot, m_axi_arprot;
+logic [1:0] m_axi_awburst, m_axi_arburst, m_axi_bresp, m_axi_rresp;
+logic [511:0] m_axi_wdata, m_axi_rdata;
+logic [63:0] m_axi_wstrb;
+logic [15:0] irq;
+
+bnp_top dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .axi_rst_n(axi_rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_awprot(s_axil_awprot),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_arprot(s_axil_arprot),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rdata(m_axi_rdata),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_rlast(m_axi_rlast),
+    .irq(irq)
+);
+
+bnp_axil_master lite (
+    .clk(clk),
+    .rst_n(rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .awaddr(s_axil_awaddr),
+    .awprot(s_axil_awprot),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .wdata(s_axil_wdata),
+    .wstrb(s_axil_wstrb),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .bresp(s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .araddr(s_axil_araddr),
+    .arprot(s_axil_arprot),
+    .rvalid(s_axil_rvalid),
+    .rready(s_axil_rready),
+    .rdata(s_axil_rdata),
+    .rresp(s_axil_rresp)
+);
+
+bnp_axi_mem mem (
+    .clk(clk),
+    .rst_n(axi_rst_n),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awid(m_axi_awid),
+    .awaddr(m_axi_awaddr),
+    .awlen(m_axi_awlen),
+    .awsize(m_axi_awsize),
+    .awburst(m_axi_awburst),
+    .awcache(m_axi_awcache),
+    .awprot(m_axi_awprot),
+    .wvalid(m_axi_wvalid),
+    .wready(m_axi_wready),
+    .wdata(m_axi_wdata),
+    .wstrb(m_axi_wstrb),
+    .wlast(m_axi_wlast),
+    .bvalid(m_axi_bvalid),
+    .bready(m_axi_bready),
+    .bid(m_axi_bid),
+    .bresp(m_axi_bresp),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .arid(m_axi_arid),
+    .araddr(m_axi_araddr),
+    .arlen(m_axi_arlen),
+    .arsize(m_axi_arsize),
+    .arburst(m_axi_arburst),
+    .arcache(m_axi_arcache),
+    .arprot(m_axi_arprot),
+    .rvalid(m_axi_rvalid),
+    .rready(m_axi_rready),
+    .rid(m_axi_rid),
+    .rdata(m_axi_rdata),
+    .rresp(m_axi_rresp),
+    .rlast(m_axi_rlast)
+);
+
+bnp_irq_mon irq_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .irq(irq)
+);
+
+// Port rules around the block reset
+logic [3:0] reset_age = '0;
+logic [3:0] run_age = '0;
+logic previous_arvalid = 0;
+logic previous_awvalid = 0;
+longint reset_bursts_started = 0;
+
+always @(posedge clk) begin
+  reset_age <= rst_n ? '0 : (reset_age == 4'hF ? reset_age : reset_age + 1);
+  run_age <= !rst_n ? '0 : (run_age == 4'hF ? run_age : run_age + 1);
+  previous_arvalid <= m_axi_arvalid;
+  previous_awvalid <= m_axi_awvalid;
+  if (!rst_n && reset_age >= 2) begin
+    check(!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid,
+          $sformatf("AXI4-Lite slave active in reset at cycle %0d", cycle));
+    check(!m_axi_rready && !m_axi_bready, $sformatf("RREADY or BREADY high in reset at cycle %0d", cycle));
+    if ((m_axi_arvalid && !previous_arvalid) || (m_axi_awvalid && !previous_awvalid)) reset_bursts_started++;
+  end
+  if (rst_n && run_age >= 2 && axi_rst_n) begin
+    check(m_axi_rready === 1'b1 && m_axi_bready === 1'b1, $sformatf("RREADY or BREADY low at cycle %0d", cycle));
+  end
+end
+
+// Completion records go out as one beat whose strobes cover exactly one 16-byte record. A zero
+// strobe is let through because the bus stage may finish a cut burst that way after a block reset.
+localparam int COMPLETION_ID = 6;
+logic [3:0] write_ids[$];
+logic [7:0] write_lens[$];
+longint completion_writes = 0;
+
+always @(posedge clk) begin
+  if (!axi_rst_n) begin
+    write_ids.delete();
+    write_lens.delete();
+  end
+  if (m_axi_awvalid && m_axi_awready) begin
+    write_ids.push_back(m_axi_awid);
+    write_lens.push_back(m_axi_awlen);
+  end
+  if (m_axi_wvalid && m_axi_wready && write_ids.size() != 0) begin
+    if (write_ids[0] == COMPLETION_ID) begin
+      completion_writes++;
+      check(write_lens[0] == 0, $sformatf("completion write of %0d beats", write_lens[0] + 1));
+      check(m_axi_wstrb == 0 || m_axi_wstrb == 64'hFFFF || m_axi_wstrb == 64'hFFFF << 16 ||
+            m_axi_wstrb == 64'hFFFF << 32 || m_axi_wstrb == 64'hFFFF << 48,
+            $sformatf("completion write strobes %h", m_axi_wstrb));
+    end
+    if (m_axi_wlast) begin
+      void'(write_ids.pop_front());
+      void'(write_lens.pop_front());
+    end
+  end
+end
+
+// Case files, the reference image and the completion records
+bnp_job_list list;
+bnp_mem_image expected_image;
+bnp_ref_model model;
+range_t skip_ranges[$];
+cpl_t got_records[int unsigned];
+cpl_t want_records[int unsigned];
+int tail[16];
+int consumed[16];
+longint want_charge[16];
+longint want_jobs[16];
+
+task automatic reset_block(int cycles = 8);
+  @(negedge clk);
+  rst_n = 0;
+  axi_rst_n = 0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1;
+  axi_rst_n = 1;
+  foreach (tail[tenant]) begin
+    tail[tenant] = 0;
+    consumed[tenant] = 0;
+    want_charge[tenant] = 0;
+    want_jobs[tenant] = 0;
+  end
+endtask
+
+task automatic settings_from_plusargs();
+  int seed = 1;
+  void'($value$plusargs("seed=%d", seed));
+  void'($urandom(seed));
+  void'($value$plusargs("watchdog=%d", watchdog_limit));
+endtask
+
+// Loads <name>.mem and <name>.jobs from the run directory into the memory and the model
+task automatic load_case(string name);
+  list = new;
+  if (mem.image.load({name, ".mem"}) <= 0 || list.load({name, ".jobs"}) <= 0) begin
+    $fatal(1, "case %s could not be read", name);
+  end
+  if (list.lanes != LANES || list.streams != STREAMS) begin
+    $fatal(1, "case %s is for %0d lanes and %0d streams", name, list.lanes, list.streams);
+  end
+  expected_image = mem.image.copy();
+  model = new(LANES, STREAMS, expected_image);
+  foreach (list.tenants[index]) begin
+    range_t ring;
+    ring.first = list.tenants[index].cring;
+    ring.last = list.tenants[index].cring + addr_t'(16 * list.tenants[index].cring_size);
+    skip_ranges.push_back(ring);
+  end
+endtask
+
+task automatic check_identity();
+  logic [31:0] value;
+  lite.reg_read(regs("ID"), value);
+  check(value == regs("ID_VALUE"), $sformatf("ID reads %h", value));
+  lite.reg_read(regs("CONFIG"), value);
+  check(value == {8'd1, 8'd16, 8'(STREAMS), 8'(LANES)}, $sformatf("CONFIG reads %h", value));
+endtask
+
+// One window over the tenant's space, weight, rings and interrupt enables
+task automatic setup_tenant(tenant_t info, int weight = 4);
+  int tenant = info.tenant;
+  logic [31:0] enable;
+  lite.reg_write(regs("WIN_BASE_LO", tenant, 0), 32'(info.window_base) & 32'hFFFF_FFC0);
+  lite.reg_write(regs("WIN_BASE_HI", tenant, 0), 32'(info.window_base >> 32) & 32'hFF);
+  lite.reg_write(regs("WIN_LIMIT_LO", tenant, 0), 32'(info.window_limit) & 32'hFFFF_FFC0);
+  lite.reg_write(regs("WIN_LIMIT_HI", tenant, 0),
+                 (32'(info.window_limit >> 32) & 32'hFF) | regs("WIN_READ_EN") | regs("WIN_WRITE_EN"));
+  lite.reg_write(regs("WEIGHT", tenant), 32'(weight) | (32'((65536 + weight / 2) / weight) << regs("WEIGHT_RWEIGHT_SHIFT")));
+  lite.reg_write(tenant_reg(tenant, "DRING_BASE_LO"), 32'(info.dring) & 32'hFFFF_FFC0);
+  lite.reg_write(tenant_reg(tenant, "DRING_BASE_HI"), 32'(info.dring >> 32) & 32'hFF);
+  lite.reg_write(tenant_reg(tenant, "DRING_SIZE"), 32'(info.dring_size));
+  lite.reg_write(tenant_reg(tenant, "CRING_BASE_LO"), 32'(info.cring) & 32'hFFFF_FFC0);
+  lite.reg_write(tenant_reg(tenant, "CRING_BASE_HI"), 32'(info.cring >> 32) & 32'hFF);
+  lite.reg_write(tenant_reg(tenant, "CRING_SIZE"), 32'(info.cring_size));
+  lite.reg_write(tenant_reg(tenant, "INT_ENABLE"), regs("INT_CPL") | regs("INT_ERR"));
+  lite.reg_read(regs("TENANT_ENABLE"), enable);
+  lite.reg_write(regs("TENANT_ENABLE"), enable | (32'd1 << tenant));
+endtask
+
+task automatic setup_all_tenants();
+  foreach (list.tenants[index]) setup_tenant(list.tenants[index], 2 + 2 * index);
+endtask
+
+// Rings the doorbell past every job of the batch for each tenant
+task automatic post_batch(int batch);
+  for (int tenant = 0; tenant < 16; tenant++) begin
+    int last = -1;
+    foreach (list.jobs[index]) begin
+      if (list.jobs[index].tenant == tenant && list.jobs[index].batch == batch) last = list.jobs[index].slot;
+    end
+    if (last >= 0) begin
+      tail[tenant] = last + 1;
+      lite.reg_write(tenant_reg(tenant, "DRING_TAIL"), 32'(tail[tenant]));
+    end
+  end
+endtask
+
+function automatic int batch_jobs(int batch, output logic [15:0] mask);
+  int count = 0;
+  mask = '0;
+  foreach (list.jobs[index]) begin
+    if (list.jobs[index].batch == batch) begin
+      count++;
+      mask[list.jobs[index].tenant] = 1;
+    end
+  end
+  return count;
+endfunction
+
+// Reads the new records of a tenant from its ring and frees them
+task automatic take_records(int tenant);
+  logic [31:0] producer;
+  int info = list.find_tenant(tenant);
+  int size = list.tenants[info].cring_size;
+  lite.reg_write(tenant_reg(tenant, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
+  lite.reg_read(tenant_reg(tenant, "CRING_PROD"), producer);
+  while (consumed[tenant] != int'(producer)) begin
+    addr_t base = list.tenants[info].cring + addr_t'(16 * consumed[tenant]);
+    cpl_t record;
+    record.job_id = int'(mem.image.read_le(base, 4));
+    record.status = int'(mem.image.read_le(base + 4, 1));
+    record.field = int'(mem.image.read_le(base + 5, 1));
+    record.layer = int'(mem.image.read_le(base + 6, 1));
+    record.frame = int'(mem.image.read_le(base + 7, 1));
+    check(mem.image.read_le(base + 8, 8) == 0, $sformatf("reserved bytes of record %0h", record.job_id));
+    check(!got_records.exists(record.job_id), $sformatf("second record for job %0h", record.job_id));
+    got_records[record.job_id] = record;
+    consumed[tenant] = (consumed[tenant] + 1) % size;
+  end
+  lite.reg_write(tenant_reg(tenant, "CRING_CONS"), 32'(consumed[tenant]));
+endtask
+
+// Waits for the given number of new records over the tenants in the mask
+task automatic collect(logic [15:0] mask, int count, longint limit);
+  longint start = cycle;
+  int target = got_records.size() + count;
+  while (got_records.size() < target) begin
+    int tenant;
+    irq_mon.wait_any(mask, limit - (cycle - start), tenant);
+    if (tenant < 0) $fatal(1, "%0d of %0d completions after %0d cycles", got_records.size(), target, cycle - start);
+    take_records(tenant);
+  end
+endtask
+
+task automatic run_reference(int batch);
+  foreach (list.jobs[index]) begin
+    if (list.jobs[index].batch == batch) begin
+      cpl_t record = model.run_job(list.jobs[index].desc);
+      want_records[record.job_id] = record;
+      want_charge[list.jobs[index].tenant] += model.charge;
+      want_jobs[list.jobs[index].tenant]++;
+    end
+  end
+endtask
+
+task automatic check_counter(int tenant, string name, longint want);
+  longint unsigned value;
+  lite.reg_read64(tenant_reg(tenant, name), value);
+  check(value == longint'(want), $sformatf("%s of tenant %0d reads %0d, expected %0d", name, tenant, value, want));
+endtask
+
+// Records, the image outside the rings, the counters and the monitors
+task automatic check_results();
+  int mismatches;
+  foreach (want_records[job_id]) begin
+    cpl_t want = want_records[job_id];
+    check(want.status == ST_OK, $sformatf("reference model ended job %0h with status %0d field %0h", job_id,
+                                          want.status, want.field));
+    if (!got_records.exists(job_id)) begin
+      check(0, $sformatf("no completion for job %0h", job_id));
+    end else begin
+      cpl_t got = got_records[job_id];
+      check(got == want, $sformatf("job %0h completed %0d/%0h/%0d/%0d, expected %0d/%0h/%0d/%0d", job_id,
+                                   got.status, got.field, got.layer, got.frame, want.status, want.field,
+                                   want.layer, want.frame));
+    end
+  end
+  check(got_records.size() == want_records.size(), $sformatf("%0d records for %0d jobs", got_records.size(),
+                                                             want_records.size()));
+  check(completion_writes >= longint'(want_records.size()), $sformatf("%0d completion writes for %0d records",
+                                                                     completion_writes, want_records.size()));
+  mismatches = compare_images(mem.image, expected_image, skip_ranges);
+  check(mismatches == 0, $sformatf("%0d bytes of memory differ from the reference model", mismatches));
+  foreach (list.tenants[index]) begin
+    logic [31:0] value;
+    int tenant = list.tenants[index].tenant;
+    lite.reg_read(tenant_reg(tenant, "ERR_STATUS"), value);
+    check(value == 0, $sformatf("ERR_STATUS of tenant %0d reads %h", tenant, value));
+    lite.reg_read(tenant_reg(tenant, "DRING_HEAD"), value);
+    check(value == 32'(tail[tenant]), $sformatf("DRING_HEAD of tenant %0d reads %0d", tenant, value));
+    check_counter(tenant, "ARRAY_CYCLES_LO", want_charge[tenant]);
+    check_counter(tenant, "JOBS_LO", want_jobs[tenant]);
+    check_counter(tenant, "ERRORS_LO", 0);
+    check_counter(tenant, "DENIALS_LO", 0);
+  end
+  check(mem.protocol_errors == 0, "AXI4 protocol errors");
+  check(lite.protocol_errors == 0, "AXI4-Lite protocol errors");
+  check(irq_mon.errors == 0, "interrupt errors");
+endtask
+
+// Every batch in turn, then the comparison
+task automatic run_case(longint limit_per_batch);
+  int batch = 0;
+  setup_all_tenants();
+  irq_mon.allowed = '0;
+  foreach (list.tenants[index]) irq_mon.allowed[list.tenants[index].tenant] = 1;
+  forever begin
+    logic [15:0] mask;
+    int count = batch_jobs(batch, mask);
+    if (count == 0) break;
+    post_batch(batch);
+    collect(mask, count, limit_per_batch);
+    run_reference(batch);
+    batch++;
+  end
+  check_results();
+endtask
+
+task automatic finish(string name);
+  if (errors != 0) $fatal(1, "%0d checks failed", errors);
+  $display("PASS %s", name);
+  $finish;
+endtask

@@ -1,0 +1,44 @@
+// Back-to-back reference steps, their cycles over the array budget and the state write burst lengths
+module tb_bandwidth;
+  `include "bnp_top_bench.svh"
+
+  localparam longint STEP_CYCLES = 73_728;
+  localparam int STATE_WRITE_ID = 5;
+  localparam int WEIGHT_ID = 1;
+
+  initial begin
+    longint start;
+    longint total;
+    longint short_bursts = 0;
+    int steps;
+    logic [15:0] mask;
+    watchdog_limit = 6_000_000;
+    settings_from_plusargs();
+    load_case("bandwidth");
+    mem.latency_min = 256;
+    mem.latency_max = 256;
+    mem.backpressure_pct = 30;
+    reset_block();
+    check_identity();
+    setup_all_tenants();
+    irq_mon.allowed = 16'h0001;
+
+    steps = batch_jobs(0, mask);
+    post_batch(0);
+    start = lite.last_write_cycle;
+    collect(mask, steps, 3_000_000);
+    total = cycle - start;
+    $display("bandwidth cycles per step %0d, stall cycles per step %0d", total / steps,
+             total / steps - STEP_CYCLES);
+
+    for (int len = 0; len < 15; len++) short_bursts += mem.write_lengths[STATE_WRITE_ID][len];
+    check(mem.write_lengths[STATE_WRITE_ID][15] > 0, "no 16-beat state write");
+    check(short_bursts == 0, $sformatf("%0d state and output writes shorter than 16 beats", short_bursts));
+    $display("weight reads: %0d of 16 beats, %0d shorter", mem.read_lengths[WEIGHT_ID][15],
+             mem.read_bursts - mem.read_lengths[WEIGHT_ID][15]);
+
+    run_reference(0);
+    check_results();
+    finish("bandwidth");
+  end
+endmodule

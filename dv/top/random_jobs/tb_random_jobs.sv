@@ -1,0 +1,17 @@
+// Random jobs on two tenants at the pnr size
+module tb_random_jobs;
+  `include "bnp_top_bench.svh"
+
+  initial begin
+    watchdog_limit = 20_000_000;
+    settings_from_plusargs();
+    load_case("random_jobs");
+    mem.latency_min = 1;
+    mem.latency_max = 300;
+    mem.backpressure_pct = 30;
+    reset_block();
+    check_identity();
+    run_case(15_000_000);
+    finish("random_jobs");
+  end
+endmodule
