@@ -35,3 +35,23 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout on ASAP7 with the OpenROAD flow in $FLOW_HOME
+FLOW_CORES ?= 4
+FLOW_MAKE = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile NUM_CORES=$(FLOW_CORES)
+SYNTH_WORK = $(abspath $(BUILD)/synth)
+PNR_WORK = $(abspath $(BUILD)/pnr)
+
+.PHONY: synth pnr
+
+# Full size, synthesis and timing only
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=$(SYNTH_WORK) synth-report
+	@echo "Reports: $(SYNTH_WORK)/reports/asap7/bnp_full/base (timing in 1_2_yosys_metrics.log under logs/)"
+
+# pnr build through routing and the final report
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) finish
+	@echo "Reports: $(PNR_WORK)/reports/asap7/bnp_pnr/base (6_finish.rpt, 5_route_drc.rpt)"

@@ -211,7 +211,8 @@ Global page
      - RW
      - 0
      - scheduling weight (0 means no work is scheduled) and its reciprocal
-       written by software, nominally ``round(65536 / weight)``
+       written by software, ``min(65535, round(65536 / weight))``, which must not be
+       zero while the weight is not
    * - 0x080 + 8t
      - ``BUCKET_RATE[t]``
      - 15:0 rate, 31 limit enable
@@ -496,6 +497,9 @@ ignored) and ``layers`` (bits 71:64, 1 to 8). Layer descriptor l follows at
    * - 7:6
      - ``fc_act``
      - FC activation: 0 none, 1 ReLU, 2 sigmoid, 3 tanh
+   * - 15:8
+     - reserved
+     - ignored
    * - 31:16
      - ``in_width`` (I)
      - input columns
@@ -514,6 +518,9 @@ ignored) and ``layers`` (bits 71:64, 1 to 8). Layer descriptor l follows at
    * - 111:96
      - ``k_p``
      - nonzeros per row of the projection matrix
+   * - 127:112
+     - reserved
+     - ignored
    * - 191:128
      - ``gate_wptr``
      - gate or FC matrix weight groups
@@ -600,7 +607,9 @@ INT4 matrices pack ``480 / (10 * LANES)`` groups per beat (3 at full size). Grou
 occupies bits ``[10 * LANES * g +: 10 * LANES]`` and entry j bits
 ``[10 * j +: 10]`` of that, with the value in bits 3:0 (two's complement,
 sign-extended to INT8) and the offset in bits 9:4. The end-of-row flag of group g
-is bit ``480 + g`` of the beat. The other spare bits from 480 up are reserved.
+is bit ``480 + g`` of the beat. The spare bits from ``480 + groups per beat`` up
+are reserved in every beat. In the last beat of a matrix the flags of the unused
+group slots are ignored like the slots themselves.
 
 The end-of-row flag is set in the last group of each row and clear in every other
 group. Reserved bits must be zero.
@@ -713,7 +722,8 @@ nothing but its completion.
      - projected LSTM: a nonzero multiple of ``LANES``, at most H; other types: 0
    * - 0x27
      - chain
-     - for l > 0, I equals the output width O of layer l - 1
+     - for l > 0, I equals the output width O of layer l - 1 (checked here, after
+       ``k_p``, in place of the first 0x21 rule)
    * - 0x28 to 0x2B
      - ``gate_wptr``, ``gate_bptr``, ``proj_wptr``, ``proj_bptr``
      - 64-byte aligned and below 2^40 (projection pointers only for a projected LSTM)
@@ -1018,7 +1028,8 @@ Limits
 
    * - figure
      - value
-   * - doorbell to interrupt, one projected-LSTM layer-step (1,024 cells,
+   * - doorbell to interrupt (from the acceptance of the ``DRING_TAIL`` write to the
+       rise of ``irq``), one projected-LSTM layer-step (1,024 cells,
        projection 512, 512 inputs, K = 256, 64 streams), 256-cycle memory latency,
        30% backpressure
      - at most 80,000 cycles
