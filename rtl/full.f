@@ -48,3 +48,9 @@ rtl/bnp_dma_bus.sv
 rtl/bnp_dma_bucket.sv
 rtl/bnp_dma_busy.sv
 rtl/bnp_dma.sv
+rtl/bnp_host_fifo.sv
+rtl/bnp_host_axil.sv
+rtl/bnp_host_regs.sv
+rtl/bnp_host_cpl.sv
+rtl/bnp_host_if.sv
+rtl/bnp_contain.sv
