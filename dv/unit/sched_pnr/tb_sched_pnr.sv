@@ -1,0 +1,4 @@
+// Unit test at the pnr size
+module tb_sched_pnr;
+  tb_sched u_tb ();
+endmodule
