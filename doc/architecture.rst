@@ -168,8 +168,9 @@ queue.
   When the array has issued the phase's last read it pulses ``gate_end``, and the
   half is released two cycles later, after that read has left the RAM.
 * For a projected step, ``proj_ready`` rises when the cell update has written the
-  step's last m_t. That costs about 30 cycles, because the last rows are still in
-  the activation and cell pipelines when the array finishes them. ``proj_end``
+  step's last m_t. That costs about 50 cycles, because the last rows are still in
+  the activation pipeline (24 stages) and the cell pipeline (18 stages) when the
+  array finishes them. ``proj_end``
   releases the m_t half.
 
 So a projected step's projection phase overlaps the next step's load, and a half is
@@ -228,7 +229,7 @@ Budgets
      - 4,096 gate rows and 512 projection rows of 16 groups: 73,728
    * - doorbell to interrupt, reference step
      - at most 80,000; about 3,600 of overhead expected (descriptor reads 900,
-       operand load 1,750, projection interlock 30, last writes and completion 700)
+       operand load 1,750, projection interlock 50, last writes and completion 700)
    * - traffic per reference step
      - weights 2.36 MB, biases 37 KB, x, h and outputs 128 KB, cell records 256 KB
    * - weight buffer

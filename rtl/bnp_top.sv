@@ -101,7 +101,7 @@ module bnp_top
   bnp_row_if row ();
   bnp_gate_if gate ();
   bnp_cstate_if cstate ();
-  bnp_col_if col ();
+  bnp_col_if col_bus ();
 
   bnp_host_if u_host_if (
       .clk           (clk),
@@ -263,7 +263,7 @@ module bnp_top
       .step  (step_cell.unit),
       .gate  (gate.sink),
       .cstate(cstate.sink),
-      .col   (col.source),
+      .col   (col_bus.source),
       .mwr   (mwr.source)
   );
 
@@ -274,7 +274,7 @@ module bnp_top
       .st_rd (st_rd.client),
       .st_wr (st_wr.client),
       .cstate(cstate.source),
-      .col   (col.sink)
+      .col   (col_bus.sink)
   );
 
 endmodule

@@ -54,3 +54,9 @@ rtl/bnp_host_regs.sv
 rtl/bnp_host_cpl.sv
 rtl/bnp_host_if.sv
 rtl/bnp_contain.sv
+rtl/bnp_sched_board.sv
+rtl/bnp_sched_fair.sv
+rtl/bnp_sched_step.sv
+rtl/bnp_sched_wait.sv
+rtl/bnp_sched.sv
+rtl/bnp_top.sv

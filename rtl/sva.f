@@ -12,3 +12,4 @@ rtl/bnp_dma_wrport_sva.sv
 rtl/bnp_host_if_sva.sv
 rtl/bnp_contain_sva.sv
 rtl/bnp_host_fifo_sva.sv
+rtl/bnp_sched_sva.sv

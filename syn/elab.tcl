@@ -8,5 +8,5 @@ foreach build {full pnr} {
   yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
   yosys flatten
   yosys check -assert
-  yosys log "elab $build: clean"
+  puts "elab $build: no latch, loop, undriven or multiply driven net"
 }
