@@ -268,7 +268,7 @@ module bnp_contain
   logic [SETTLE_W-1:0] settle[TENANTS];
   logic [TENANTS-1:0] tenant_idle;
 
-  assign tenant_idle = ctrl.jobs_idle & ctrl.fetch_idle & ~dma_status.tenant_busy;
+  assign tenant_idle = ctrl.jobs_idle & ctrl.fetch_idle & ~dma_status.tenant_busy & ~ctrl.cpl_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -324,10 +324,10 @@ module bnp_contain
       ctrl.halted <= '0;
       ctrl.idle <= 1'b0;
     end else begin
-      ctrl.drained <= ctrl.drain_req & ctrl.fetch_idle & ctrl.jobs_idle;
-      ctrl.halted <= ctrl.abort_req & ctrl.fetch_idle & ctrl.jobs_idle;
-      ctrl.idle <= (&ctrl.jobs_idle) && (&ctrl.fetch_idle) && !(|dma_status.tenant_busy) &&
-          !dma_status.quiet;
+      ctrl.drained <= ctrl.drain_req & ctrl.fetch_idle & ctrl.jobs_idle & ~ctrl.cpl_busy;
+      ctrl.halted <= ctrl.abort_req & ctrl.fetch_idle & ctrl.jobs_idle & ~ctrl.cpl_busy;
+      ctrl.idle <= (&ctrl.jobs_idle) && (&ctrl.fetch_idle) && !(|ctrl.cpl_busy) &&
+          !(|dma_status.tenant_busy) && !dma_status.quiet;
     end
   end
 

@@ -16,6 +16,7 @@ interface bnp_ctrl_if;
   // Unit status
   logic [TENANTS-1:0] fetch_idle;
   logic [TENANTS-1:0] jobs_idle;
+  logic [TENANTS-1:0] cpl_busy;
 
   // Containment status as read by software
   logic [TENANTS-1:0] drained;
@@ -25,11 +26,11 @@ interface bnp_ctrl_if;
   logic quiet;
   logic wait_overrun;
 
-  modport host(output drain_req, output abort_req, output reset_req, input clear,
+  modport host(output drain_req, output abort_req, output reset_req, output cpl_busy, input clear,
                input drained, input halted, input in_reset, input idle, input quiet,
                input wait_overrun);
   modport contain(input drain_req, input abort_req, input reset_req, output hold, output abort,
-                  output silent, output clear, input fetch_idle, input jobs_idle,
+                  output silent, output clear, input fetch_idle, input jobs_idle, input cpl_busy,
                   output drained, output halted, output in_reset, output idle,
                   output quiet);
   modport fetch(input hold, input clear, output fetch_idle);

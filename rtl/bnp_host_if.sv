@@ -146,4 +146,7 @@ module bnp_host_if
       .posted_write_error(posted_write_error)
   );
 
+  // Records still on their way to the ring keep the tenant from reading as drained
+  assign ctrl.cpl_busy = writer_busy;
+
 endmodule

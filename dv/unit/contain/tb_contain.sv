@@ -214,10 +214,12 @@ module tb_contain;
         if (ctrl.silent[t]) begin
           if ($urandom_range(0, 7) == 0) ctrl.fetch_idle[t] <= 1'b1;
           if ($urandom_range(0, 7) == 0) ctrl.jobs_idle[t] <= 1'b1;
+          if ($urandom_range(0, 7) == 0) ctrl.cpl_busy[t] <= 1'b0;
           if ($urandom_range(0, 7) == 0) dma_status.tenant_busy[t] <= 1'b0;
         end else begin
           if ($urandom_range(0, 15) == 0) ctrl.fetch_idle[t] <= ~ctrl.fetch_idle[t];
           if ($urandom_range(0, 15) == 0) ctrl.jobs_idle[t] <= ~ctrl.jobs_idle[t];
+          if ($urandom_range(0, 15) == 0) ctrl.cpl_busy[t] <= ~ctrl.cpl_busy[t];
           if ($urandom_range(0, 15) == 0) dma_status.tenant_busy[t] <= ~dma_status.tenant_busy[t];
         end
       end
@@ -244,7 +246,7 @@ module tb_contain;
       for (int t = 0; t < TENANTS; t++) idle_run[t] <= 0;
     end else begin
       logic [TENANTS-1:0] idle_now;
-      idle_now = ctrl.fetch_idle & ctrl.jobs_idle & ~dma_status.tenant_busy;
+      idle_now = ctrl.fetch_idle & ctrl.jobs_idle & ~ctrl.cpl_busy & ~dma_status.tenant_busy;
       checks++;
       if (ctrl.hold != (ctrl.drain_req | ctrl.abort_req | ctrl.in_reset)) fail("hold");
       if (ctrl.abort != (ctrl.abort_req | ctrl.in_reset)) fail("abort");
@@ -281,10 +283,10 @@ module tb_contain;
       prev_clear <= ctrl.clear;
       prev_in_reset <= ctrl.in_reset;
       prev_idle <= idle_now;
-      prev_drained <= ctrl.drain_req & ctrl.fetch_idle & ctrl.jobs_idle;
-      prev_halted <= ctrl.abort_req & ctrl.fetch_idle & ctrl.jobs_idle;
-      prev_all_idle <= (&ctrl.jobs_idle) && (&ctrl.fetch_idle) && !(|dma_status.tenant_busy) &&
-          !dma_status.quiet;
+      prev_drained <= ctrl.drain_req & ctrl.fetch_idle & ctrl.jobs_idle & ~ctrl.cpl_busy;
+      prev_halted <= ctrl.abort_req & ctrl.fetch_idle & ctrl.jobs_idle & ~ctrl.cpl_busy;
+      prev_all_idle <= (&ctrl.jobs_idle) && (&ctrl.fetch_idle) && !(|ctrl.cpl_busy) &&
+          !(|dma_status.tenant_busy) && !dma_status.quiet;
     end
   end
 
@@ -331,6 +333,7 @@ module tb_contain;
     ctrl.reset_req = '0;
     ctrl.fetch_idle = '1;
     ctrl.jobs_idle = '1;
+    ctrl.cpl_busy = '0;
     dma_status.tenant_busy = '0;
     dma_status.quiet = 1'b1;
     dma_status.take_valid = 1'b0;
