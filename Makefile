@@ -55,3 +55,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) finish
 	@echo "Reports: $(PNR_WORK)/reports/asap7/bnp_pnr/base (6_finish.rpt, 5_route_drc.rpt)"
+
+# Mutation testing of the unit tests, for units whose own tests pass
+.PHONY: mutants
+mutants:
+	@dv/mutants/run -j $(JOBS)

@@ -749,6 +749,22 @@ module tb_host_if;
     end
   end
 
+  // Writer busy for every tenant with a record between intake and response.
+  // A tenant clear waits on this flag, so a gap would let a clear overtake a write.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic [TENANTS-1:0] in_flight;
+      in_flight = '0;
+      foreach (accepted_q[i]) in_flight[accepted_q[i].tenant] = 1'b1;
+      foreach (requested_q[i]) in_flight[requested_q[i].tenant] = 1'b1;
+      foreach (written_q[i]) in_flight[written_q[i].tenant] = 1'b1;
+      if (in_flight != '0) checks++;
+      if ((in_flight & ~dut.writer_busy) != '0)
+        fail($sformatf("writer busy 0x%0h with records of 0x%0h in flight", dut.writer_busy,
+                       in_flight));
+    end
+  end
+
   // Usage events as the scheduler and DMA report them
   task automatic usage_events(input int count, input bit big);
     for (int i = 0; i < count; i++) begin
