@@ -24,6 +24,9 @@ module bnp_opbuf
   localparam int REQS = 8;
   localparam int REQ_PTR_W = $clog2(REQS);
   localparam int REQ_CNT_W = REQ_PTR_W + 1;
+  // A load behind the running step keeps one request in flight. A memory that serves
+  // ready IDs in turn would give a wider prefetch the beats the running weights need.
+  localparam int PREFETCH_REQS = 1;
 
   typedef struct packed {
     logic queue_slot;
@@ -82,6 +85,7 @@ module bnp_opbuf
   logic loader_phase_end;
   logic loader_final;
   logic loader_issue;
+  logic [REQ_CNT_W-1:0] req_limit;
 
   // Outstanding requests
   load_req_t req_fifo[REQS];
@@ -195,7 +199,9 @@ module bnp_opbuf
   assign loader_phase_end = (loader_left == loader_beats);
   assign loader_final = loader_phase_end && (loader_is_h || (slot_rec_width[loader_slot] == '0));
 
-  assign op_rd.req_valid = loader_active && (req_count != REQ_CNT_W'(REQS));
+  assign req_limit = ((loader_slot != head) && !slot_drop[head]) ? REQ_CNT_W'(PREFETCH_REQS) :
+      REQ_CNT_W'(REQS);
+  assign op_rd.req_valid = loader_active && (req_count < req_limit);
   assign op_rd.req.addr = loader_addr;
   assign op_rd.req.beats_m1 = AXI_LEN_W'(loader_beats - 1'b1);
   assign op_rd.req.tenant = slot_tenant[loader_slot];

@@ -197,6 +197,16 @@ module tb_opbuf;
     end
   end
 
+  // Bank writes only follow a delivered beat, so none lands in the cycle after a reset
+  bit beat_landing = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.land_write && !beat_landing) begin
+      fail("operand bank write without a delivered beat");
+    end
+    beat_landing <= rst_n && op_rd.beat_valid && (op_rd.beat_err == DE_OK);
+  end
+
   // Scheduler model: dispatch, kill, check done reports
   int sched_left;
   int kill_queue [$];
