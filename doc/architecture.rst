@@ -161,6 +161,11 @@ queue.
   loaded nor claimed. It reads x_t (I columns) and then h_t-1 (R columns), one beat
   per column, and writes column c into bank ``c mod LANES`` at entry
   ``c / LANES``. Bytes of h_t-1 for streams in the zero mask are written as zero.
+* A load for the running step keeps up to eight requests of 64 beats in flight. A
+  load behind a running step keeps only one. A memory that serves ready IDs in turn
+  would otherwise give the prefetch as many beats as the weight stream, which needs
+  most of the read bandwidth, and the array would stall. One request is still enough
+  to load the next reference step during the projection phase of the running one.
 * When a projected step becomes the running step, it claims the other half for m_t
   in that same cycle. If its own load has not started, it takes one free half for
   m_t and leaves the other to its loader.
@@ -215,7 +220,8 @@ overtakes the failed job's writes and never waits on another job of the tenant.
 The AXI request and write-data stage has its own reset, ``axi_rst_n``. After a
 block reset alone it finishes every write burst whose address was accepted with
 ``WSTRB`` zero, so the interconnect is never left owed beats. The quiet period that
-follows drops late R and B responses.
+follows drops late R and B responses. A reset that also asserts ``axi_rst_n`` has
+cleared the memory side as well, so no quiet period follows it.
 
 Budgets
 =======

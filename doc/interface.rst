@@ -141,9 +141,10 @@ Global page
      - ``STATUS``
      - 0 ``IDLE``, 1 ``QUIET``, 2 ``WAIT_OVERRUN``
      - RO, bit 2 W1C
-     - 0, 1, 0
+     - 1, 0, 0 after a reset with ``axi_rst_n``
      - ``IDLE``: no job in any slot, no fetch in progress, nothing outstanding on the
-       AXI4 master and no quiet period. ``QUIET``: the post-reset quiet period runs.
+       AXI4 master and no quiet period. ``QUIET``: the quiet period after a block
+       reset alone runs (it reads zero after a reset that included ``axi_rst_n``).
        ``WAIT_OVERRUN``: the scheduler wait bound was exceeded (see `Scheduling`_)
    * - 0x00C
      - ``QUANTUM``
@@ -1013,12 +1014,15 @@ is presenting valid until it is accepted, and completes every write burst whose
 address was accepted by sending its remaining beats with ``WSTRB`` zero and
 ``WLAST`` in place. The memory therefore never sees a short burst.
 
-After ``rst_n`` is released and the bus stage has no beat left to send, the master
-issues nothing for a quiet period of 4,096 cycles, longer than the memory's worst
-response time. During it ``STATUS.QUIET`` is set and every R or B response left
-over from before the reset is accepted and dropped. Jobs may be posted during the
-quiet period and start after it. ``STATUS.IDLE`` reads one only after the quiet
-period. Software that can should drain every tenant before a block reset.
+After ``rst_n`` alone is released and the bus stage has no beat left to send, the
+master issues nothing for a quiet period of 4,096 cycles, longer than the memory's
+worst response time. During it ``STATUS.QUIET`` is set and every R or B response
+left over from before the reset is accepted and dropped. Jobs may be posted during
+the quiet period and start after it. ``STATUS.IDLE`` reads one only after the quiet
+period. A reset in which ``axi_rst_n`` was asserted too (power-up, or a reset of
+the memory system with the block) leaves nothing outstanding, so no quiet period
+follows it and the master may issue from the first cycle after release. Software
+that can should drain every tenant before a block reset.
 
 Limits
 ======

@@ -84,11 +84,25 @@ module bnp_dma
   logic               quiet;
   logic [QUIET_W-1:0] quiet_count;
   logic               bus_idle;
+  logic               bus_fresh;
+
+  // A reset that took the bus stage down with the memory system leaves nothing
+  // outstanding, so we skip the quiet period after it. Only a block reset alone
+  // needs one.
+  always_ff @(posedge clk) begin
+    if (!axi_rst_n) begin
+      bus_fresh <= 1'b1;
+    end else if (rst_n) begin
+      bus_fresh <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet       <= 1'b1;
       quiet_count <= '0;
+    end else if (quiet && bus_fresh) begin
+      quiet <= 1'b0;
     end else if (quiet && bus_idle) begin
       quiet_count <= quiet_count + 1'b1;
       if (quiet_count == QUIET_W'(QUIET_CYCLES - 1)) begin

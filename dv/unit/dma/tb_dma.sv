@@ -589,6 +589,7 @@ module tb_dma;
   bit       rst_n_before = 1'b0;
   bit       release_pending = 1'b0;
   bit       reset_axi_too = 1'b1;
+  bit       release_with_bus = 1'b1;
   int       reads_out = 0;
   int       weight_out = 0;
   int       writes_out = 0;
@@ -613,7 +614,7 @@ module tb_dma;
     cycle++;
     if (cycle > MAX_CYCLES) $fatal(1, "tb_dma: watchdog at cycle %0d", cycle);
     foreach (charge[t]) charge[t] = 0;
-    in_quiet_window = (release_cycle >= 0) && (cycle >= release_cycle) &&
+    in_quiet_window = (release_cycle >= 0) && !release_with_bus && (cycle >= release_cycle) &&
         (cycle < release_cycle + QUIET_CYCLES);
 
     // Outputs are unknown before the first edge of the power-up reset.
@@ -635,6 +636,9 @@ module tb_dma;
       end
       if (release_cycle >= 0 && cycle == release_cycle + QUIET_CYCLES + 2000 && dmactl.quiet) begin
         fail("quiet period did not end");
+      end
+      if (release_cycle >= 0 && release_with_bus && cycle == release_cycle + 2 && dmactl.quiet) begin
+        fail("quiet period after a reset that included the bus stage");
       end
 
       // -------- token buckets, once the power-up reset has cleared the block
@@ -1004,6 +1008,7 @@ module tb_dma;
     end else if (release_pending) begin
       rst_n <= 1'b1;
       axi_rst_n <= 1'b1;
+      release_with_bus = reset_axi_too;
       release_pending = 1'b0;
       release_cycle   = cycle + 1;
     end
@@ -1229,7 +1234,7 @@ module tb_dma;
     reset_hold = 12;
     start_traffic(6, 6);
     wait_drained("power-up", 100000);
-    if (quiet_seen < QUIET_CYCLES) fail("quiet period not observed after power-up");
+    if (quiet_seen != 0) fail("quiet period after power-up with both resets");
     check_phase("power-up");
 
     // random traffic
@@ -1332,6 +1337,7 @@ module tb_dma;
            "addresses held across a block reset: %0d read, %0d write", orphan_ar, orphan_aw));
     end
     if (leftover_r + leftover_b == 0) fail("no leftover response was dropped in the quiet period");
+    if (quiet_seen < QUIET_CYCLES) fail("quiet period not observed after a block reset alone");
 
     if (edge_hits == 0 || denied_bursts == 0 || bus_errors == 0) begin
       fail($sformatf(
