@@ -91,7 +91,10 @@ module bnp_mac
   row_t hold;
   logic hold_dead;
   logic hold_pop;
-  row_t skid[SKID_ROWS];
+  // Sums and metadata in separate arrays, so neither passes the 4,096-bit limit on
+  // memories in synthesis.
+  row_meta_t skid_meta[SKID_ROWS];
+  logic [ROW_BITS-1:0] skid_sums[SKID_ROWS];
   logic [SKID_ROWS-1:0] skid_valid;
   logic [SKID_PTR_W-1:0] skid_rd;
   logic [SKID_PTR_W-1:0] skid_wr;
@@ -303,12 +306,13 @@ module bnp_mac
 
   always_ff @(posedge clk) begin
     if (skid_pop) begin
-      hold <= skid[skid_rd];
+      hold <= {skid_meta[skid_rd], skid_sums[skid_rd]};
     end else if ((!hold_valid || hold_pop) && new_row) begin
       hold <= biased;
     end
     if (skid_push) begin
-      skid[skid_wr] <= biased;
+      skid_meta[skid_wr] <= biased.meta;
+      skid_sums[skid_wr] <= {biased.acc_x, biased.acc_h};
     end
   end
 
@@ -324,7 +328,7 @@ module bnp_mac
         end
       end
       for (int i = 0; i < SKID_ROWS; i++) begin
-        if (skid_valid[i] && (skid[i].meta.tag == entry_tag[e])) begin
+        if (skid_valid[i] && (skid_meta[i].tag == entry_tag[e])) begin
           holds[e] = 1'b1;
         end
       end
