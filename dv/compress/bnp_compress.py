@@ -1045,6 +1045,162 @@ def case_refcheck(seed, size, count):
     return case
 
 
+def job_set(case, tenant, model_ptr, layers, count, frames, first_group=0, batch=0, input_ptr=None):
+    """Jobs on their own stream groups, sharing one input region; returns the input pointer."""
+    alloc = case.tenants[tenant]["alloc"]
+    state, scratch, out = region_sizes(layers, frames)
+    if input_ptr is None:
+        input_ptr = alloc.take(64 * frames * layers[0]["I"])
+        random_columns(case.rng, case.image, input_ptr, frames * layers[0]["I"])
+    for index in range(count):
+        output_ptr = alloc.take(out)
+        state_ptr = alloc.take(state)
+        offset = state_ptr
+        for layer in layers:
+            recurrent, _, cell_records = widths(layer["type"], layer["H"], layer["P"])
+            random_columns(case.rng, case.image, offset, recurrent)
+            random_cells(case.rng, case.image, offset + 64 * recurrent, cell_records)
+            offset += 64 * (recurrent + 2 * cell_records)
+        regions = {"input_ptr": input_ptr, "output_ptr": output_ptr, "state_ptr": state_ptr,
+                   "scratch_ptr": alloc.take(scratch)}
+        case.job(tenant, model_ptr, regions, frames, group=first_group + index, batch=batch,
+                 reset=random_bits(case.rng, case.streams))
+    return input_ptr
+
+
+def step_2k():
+    """pnr LSTM layer whose step charges 128 rows x 16 groups = 2,048 array cycles."""
+    return lstm(32, 32, 32, 32)
+
+
+def step_2112():
+    """pnr LSTM layer whose step charges 96 rows x 22 groups = 2,112 array cycles."""
+    return lstm(64, 24, 64, 24)
+
+
+def relocate_gate_weights(case, model_ptr, layers, index, pointer):
+    """Point a layer's gate matrix elsewhere and rewrite its descriptor."""
+    layers[index]["gate_wptr"] = pointer
+    case.image.write(model_ptr + 64 + 128 * index, pack_layer(layers[index]))
+
+
+def case_isolation(seed=81):
+    """Tenants 6 and 11 run while tenant 3 draws every kind of fault, then is reset."""
+    case = Case("pnr", seed)
+    case.tenant(6)
+    model_a, layers_a = case.model(6, [step_2k()])
+    job_set(case, 6, model_a, layers_a, 6, 6)
+    case.tenant(11)
+    model_b, layers_b = case.model(11, [gru(32, 32, 16, 32)])
+    job_set(case, 11, model_b, layers_b, 6, 8)
+
+    case.tenant(3, jobs_max=15)
+    deny_ptr, deny_layers = case.model(3, [lstm(16, 16, 16, 16)])
+    relocate_gate_weights(case, deny_ptr, deny_layers, 0, layers_a[0]["gate_wptr"])
+    job_set(case, 3, deny_ptr, deny_layers, 1, 2, first_group=0, batch=1)
+    per_row = 32 // case.lanes
+    format_ptr, format_layers = case.model(3, [lstm(16, 16, 16, 16)],
+                                           faults={("gate", 0): {"eor_errors": [2 * per_row + 1]}})
+    job_set(case, 3, format_ptr, format_layers, 1, 2, first_group=1, batch=2)
+    model_o, layers_o = case.model(3, [step_2k()])
+    job_set(case, 3, model_o, layers_o, 1, 2, first_group=2, batch=3)
+    job_set(case, 3, model_o, layers_o, 1, 2, first_group=3, batch=4)
+    job_set(case, 3, model_o, layers_o, 2, 32, first_group=4, batch=5)
+    job_set(case, 3, model_o, layers_o, 3, 1, first_group=6, batch=6)
+    return case
+
+
+def case_slverr_ordering(seed=82):
+    """Tenant 2 runs a long-row job that fails late and a short one; tenant 7 runs throughout."""
+    case = Case("pnr", seed)
+    case.tenant(2)
+    long_ptr, long_layers = case.model(2, [lstm(64, 128, 16, 16)])
+    job_set(case, 2, long_ptr, long_layers, 1, 2, first_group=0, batch=0)
+    short_ptr, short_layers = case.model(2, [step_2k()])
+    job_set(case, 2, short_ptr, short_layers, 1, 4, first_group=1, batch=0)
+    job_set(case, 2, short_ptr, short_layers, 1, 2, first_group=2, batch=1)
+    case.tenant(7)
+    model_u, layers_u = case.model(7, [step_2k()])
+    shared = job_set(case, 7, model_u, layers_u, 4, 4, first_group=0, batch=0)
+    job_set(case, 7, model_u, layers_u, 4, 4, first_group=4, batch=1, input_ptr=shared)
+    return case
+
+
+def case_cpl_ring_full(seed=83):
+    """Tenant 4 posts ten jobs on a four-entry completion ring; tenant 9 runs alongside."""
+    case = Case("pnr", seed)
+    case.tenant(4, jobs_max=15)
+    case.tenants[4]["cring_size"] = 4
+    model_c, layers_c = case.model(4, [step_2k()])
+    job_set(case, 4, model_c, layers_c, 10, 2)
+    case.tenant(9)
+    model_d, layers_d = case.model(9, [gru(32, 32, 16, 32)])
+    job_set(case, 9, model_d, layers_d, 6, 6)
+    return case
+
+
+def case_fairness(seed=84):
+    """Four backlogged tenants, a newcomer, three rejoining tenants and a backlogged one."""
+    case = Case("pnr", seed)
+    for tenant in range(4):
+        case.tenant(tenant)
+        model_ptr, layers = case.model(tenant, [step_2112()])
+        job_set(case, tenant, model_ptr, layers, 7, 64)
+    case.tenant(4)
+    model_ptr, layers = case.model(4, [step_2112()])
+    job_set(case, 4, model_ptr, layers, 1, 1, batch=1)
+    for tenant in (5, 6, 7):
+        case.tenant(tenant, jobs_max=3)
+        model_ptr, layers = case.model(tenant, [step_2112()])
+        shared = job_set(case, tenant, model_ptr, layers, 1, 1, batch=2)
+        first = case.jobs[-1]["job"]
+        regions = {key: first[key] for key in ("input_ptr", "output_ptr", "state_ptr", "scratch_ptr")}
+        for _ in range(2):
+            case.job(tenant, model_ptr, regions, 1, group=0, batch=2)
+    case.tenant(8)
+    model_ptr, layers = case.model(8, [step_2112()])
+    job_set(case, 8, model_ptr, layers, 5, 64, batch=3)
+    return case
+
+
+def case_bucket_limit(seed=85):
+    """Tenants 1, 2 and 3 backlogged on the same step size."""
+    case = Case("pnr", seed)
+    for tenant in (1, 2, 3):
+        case.tenant(tenant)
+        model_ptr, layers = case.model(tenant, [step_2112()])
+        job_set(case, tenant, model_ptr, layers, 6, 64)
+    return case
+
+
+def case_tenant_ctrl(seed=86):
+    """Tenant 0 runs throughout while tenants 5, 10 and 13 are drained, aborted and reset."""
+    case = Case("pnr", seed)
+    case.tenant(0, jobs_max=15)
+    model_ptr, layers = case.model(0, [step_2k()])
+    job_set(case, 0, model_ptr, layers, 12, 12)
+    case.tenant(5)
+    model_ptr, layers = case.model(5, [gru(32, 32, 16, 32)])
+    job_set(case, 5, model_ptr, layers, 6, 6, batch=1)
+    case.tenant(10)
+    model_ptr, layers = case.model(10, [step_2k()])
+    job_set(case, 10, model_ptr, layers, 5, 16, batch=2)
+    case.tenant(13)
+    model_ptr, layers = case.model(13, [step_2k()])
+    job_set(case, 13, model_ptr, layers, 2, 24, batch=3)
+    job_set(case, 13, model_ptr, layers, 1, 3, first_group=2, batch=4)
+    return case
+
+
+def case_doorbell_regs(seed=87):
+    """Six one-step FC jobs of tenant 1, for a four-entry ring that wraps."""
+    case = Case("pnr", seed)
+    case.tenant(1, jobs_max=7)
+    model_ptr, layers = case.model(1, [fc(16, 16, 16, ACT_RELU)])
+    job_set(case, 1, model_ptr, layers, 6, 1)
+    return case
+
+
 SMALL_CASES = {
     "multi_layer": case_multi_layer,
     "two_tenants": case_two_tenants,
@@ -1055,6 +1211,13 @@ SMALL_CASES = {
 
 GENERATED_CASES = {
     "block_reset": case_block_reset,
+    "isolation": case_isolation,
+    "slverr_ordering": case_slverr_ordering,
+    "cpl_ring_full": case_cpl_ring_full,
+    "fairness": case_fairness,
+    "bucket_limit": case_bucket_limit,
+    "tenant_ctrl": case_tenant_ctrl,
+    "doorbell_regs": case_doorbell_regs,
 }
 
 

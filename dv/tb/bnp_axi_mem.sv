@@ -75,6 +75,8 @@ module bnp_axi_mem (
   bnp_mem_image image = new;
   int latency_min = 1;
   int latency_max = 300;
+  int write_latency_min = -1;
+  int write_latency_max = -1;
   int backpressure_pct = 0;
   int max_reads = 32;
   int max_writes = 16;
@@ -160,6 +162,12 @@ module bnp_axi_mem (
 
   function automatic longint latency();
     return longint'($urandom_range(latency_max, latency_min));
+  endfunction
+
+  // Write responses follow the read latency unless their own range is set
+  function automatic longint write_latency();
+    if (write_latency_min < 0 || write_latency_max < write_latency_min) return latency();
+    return longint'($urandom_range(write_latency_max, write_latency_min));
   endfunction
 
   function automatic bit stall();
@@ -293,7 +301,7 @@ module bnp_axi_mem (
         if (wlast || data_burst.beats > data_burst.len) begin
           completed_writes++;
           if (error_write_burst != 0 && completed_writes == error_write_burst) data_burst.resp = error_resp;
-          data_burst.ready_cycle = cycle + latency();
+          data_burst.ready_cycle = cycle + write_latency();
           response_queue[data_burst.id].push_back(data_burst);
           data_active = 0;
         end

@@ -14,7 +14,10 @@ package bnp_ref_pkg;
 
   localparam int ST_OK = 0;
   localparam int ST_DESC = 1;
+  localparam int ST_WINDOW = 2;
+  localparam int ST_BUS = 3;
   localparam int ST_FORMAT = 4;
+  localparam int ST_ABORTED = 5;
 
   localparam int OUT_RQ = 9;
   localparam int PROJ_RQ = 8;
@@ -112,6 +115,11 @@ package bnp_ref_pkg;
     bnp_mem_image image;
     range_t written[$];
     longint charge;
+
+    // Read faults of the tenant whose job runs next. With windows given, a weight or bias span
+    // outside all of them is denied; a span touching a bus-error range draws SLVERR.
+    range_t windows[$];
+    range_t bus_errors[$];
 
     function new(int lanes, int streams, bnp_mem_image image);
       this.lanes = lanes;
@@ -391,6 +399,52 @@ package bnp_ref_pkg;
       if (bytes != 0) written.push_back(span);
     endfunction
 
+    // Bytes read for a matrix's weight groups and for its bias array, whole beats
+    function automatic longint weight_span(int fmt, int rows, int k);
+      longint groups = longint'(rows) * longint'(k / lanes);
+      longint per_beat = fmt == 0 ? 512 / (16 * lanes) : 480 / (10 * lanes);
+      return 64 * ((groups + per_beat - 1) / per_beat);
+    endfunction
+
+    function automatic longint bias_span(int rows);
+      return 64 * ((longint'(rows) + 7) / 8);
+    endfunction
+
+    function automatic bit span_denied(addr_t first, longint bytes);
+      if (windows.size() == 0) return 0;
+      foreach (windows[index]) begin
+        if (first >= windows[index].first && first + addr_t'(bytes) <= windows[index].last) return 0;
+      end
+      return 1;
+    endfunction
+
+    function automatic bit span_failed(addr_t first, longint bytes);
+      foreach (bus_errors[index]) begin
+        if (first < bus_errors[index].last && first + addr_t'(bytes) > bus_errors[index].first) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Status of the reads of one layer's matrices, window denial ahead of a bus error
+    function automatic int read_fault(layer_t layer);
+      addr_t first[$];
+      longint bytes[$];
+      int rows = layer.cells * gates(layer);
+      first.push_back(layer.gate_wptr);
+      bytes.push_back(weight_span(layer.gate_fmt, rows, layer.k_x + layer.k_h));
+      first.push_back(layer.gate_bptr);
+      bytes.push_back(bias_span(rows));
+      if (layer.kind == PLSTM) begin
+        first.push_back(layer.proj_wptr);
+        bytes.push_back(weight_span(layer.proj_fmt, layer.proj, layer.k_p));
+        first.push_back(layer.proj_bptr);
+        bytes.push_back(bias_span(layer.proj));
+      end
+      foreach (first[index]) if (span_denied(first[index], bytes[index])) return ST_WINDOW;
+      foreach (first[index]) if (span_failed(first[index], bytes[index])) return ST_BUS;
+      return ST_OK;
+    endfunction
+
     // Array cycles of one step of a matrix
     function automatic longint matrix_charge(int rows, int k);
       int per_group = k / lanes;
@@ -436,12 +490,19 @@ package bnp_ref_pkg;
         return record;
       end
 
-      // Row checks of every layer before any step
+      // Read faults and row checks of every layer before any step. A faulty layer fails on its
+      // first step, frame 0, because no step of it runs before that one.
       foreach (layers[index]) begin
         layer_t layer = layers[index];
         bnp_matrix gate = new;
         bnp_matrix proj = new;
         int recurrent = recurrent_width(layer);
+        int fault = read_fault(layer);
+        if (fault != ST_OK) begin
+          record.status = fault;
+          record.layer = index;
+          return record;
+        end
         if (!decode(layer.gate_wptr, layer.gate_fmt, layer.cells * gates(layer), layer.k_x, layer.k_x + layer.k_h,
                     layer.width_in, layer.width_in + recurrent, gate) ||
             (layer.kind == PLSTM &&
