@@ -243,7 +243,7 @@ Global page
      - ``WIN_LIMIT_LO[t][w]``
      - 31:6 (5:0 read 0x3F)
      - RW
-     - 0
+     - 0x0000_003F
      - inclusive limit bits 31:6; the limit is the window's last byte
    * - 0x10C + 64t + 16w
      - ``WIN_LIMIT_HI[t][w]``
@@ -413,13 +413,17 @@ takes from the descriptor ring, and takes a job only while
 ``(prod - cons) + reserved < M - 1`` (modulo M). A tenant whose completion ring is
 full therefore stops only its own fetching, and no completion is ever lost or
 overwritten. Software reads records from ``cons`` and writes the new ``cons``. A
-value of ``CRING_CONS`` >= M, or one that passes ``prod``, is dropped and sets
-``CONS_RANGE``.
+value of ``CRING_CONS`` >= M, or one that passes ``prod`` (``(new - cons) mod M``
+greater than ``(prod - cons) mod M``), is dropped and sets ``CONS_RANGE``.
 
 A completion record is written, its B response is awaited, and only then does
 ``CRING_PROD`` move and ``INT_STATUS.CPL`` set. If the record's write gets an error
 response or is denied by the firewall, ``CRING_PROD`` still moves and ``CPL_WRITE``
-sets.
+sets. Every record with a status other than 0, aborted jobs included, sets
+``JOB_ERROR`` and ``INT_STATUS.ERR`` and counts in ``ERRORS``.
+
+Bits of a register outside its fields are ignored on writes and read as zero, so an
+index written with bits above 15 is taken modulo 2^16 before it is checked.
 
 Memory formats
 ==============
@@ -869,7 +873,8 @@ Scheduling
 The engine runs one layer-step at a time on its row engine. A step's charge, in
 array cycles, is ``rows * max(K / LANES, STREAMS / min(16, STREAMS))`` summed over
 its matrices (gate and projection). The charge is added to the tenant's
-``ARRAY_CYCLES``.
+``ARRAY_CYCLES`` when the step is dispatched, so a step that is later killed stays
+charged.
 
 Within a job, step (l, t) is ready when layer l has finished exactly t frames, has
 no step in flight, t is below the frame count, and l is 0 or layer l - 1 has
@@ -907,7 +912,8 @@ A bucket's level counts 1/256 byte. While the tenant's limit is enabled, the lev
 rises by ``rate`` every cycle up to ``256 * depth``. When the limit is disabled the
 level is held at ``256 * depth``. A dispatched step takes
 ``256 * step_bytes`` at dispatch, and every descriptor read and completion write
-takes 256 times its bytes when it issues. A tenant is a candidate only while its
+takes 256 times its bytes when it issues, at 64 bytes per beat (a completion
+record's one-beat write takes 64). A tenant is a candidate only while its
 level is zero or more. A step's bytes are counted from its layer descriptor as
 
 ``step_bytes = sum_m (wbytes_m + 8 * rows_m) + 64 * (I + 2 * R + O) + 256 * C``
@@ -983,12 +989,14 @@ Drain, abort and reset of a tenant
 
 * **Drain.** With ``DRAIN[t]`` set, no new job of tenant t is fetched, and the jobs
   already fetched run to completion. ``DRAINED[t]`` is set while ``DRAIN[t]`` is
-  set and the tenant has no job in a slot and no fetch in progress. Clearing
+  set, the tenant has no job in a slot and no fetch in progress, and its last
+  completion record has been posted. Clearing
   ``DRAIN[t]`` resumes fetching.
 * **Abort.** With ``ABORT[t]`` set, fetching stops, no step of tenant t is
   dispatched, steps in flight are killed, and every job of the tenant ends with a
-  status 5 completion once its reads and writes have their responses.
-  ``HALTED[t]`` is set once every job has ended. Clearing ``ABORT[t]`` resumes.
+  status 5 completion (layer and frame 0) once its reads and writes have their
+  responses. ``HALTED[t]`` is set once every job has ended and its record has been
+  posted, and at once for a tenant without jobs. Clearing ``ABORT[t]`` resumes.
 * **Reset.** Writing one to ``RESET[t]`` sets ``IN_RESET[t]``, stops fetching,
   kills the tenant's jobs without completions, and waits until every read and write
   of the tenant has its response. It then sets the tenant's ring indices (head,

@@ -9,49 +9,103 @@ queueing in array cycles, each confined to its own memory windows. It has a 32-b
 AXI4-Lite register slave and one 512-bit AXI4 memory master, on one clock at 400 MHz.
 
 ```
-AXI4-Lite ─► host_if ─► job_fetch ─► sched ─► step commands ─► wdec ─► mac ─► act ─► cell ─► state
-              │   ▲                    ▲                         opbuf ◄┘            │ m_t    │
-              │   contain (drain, abort, reset, counters)        ▲──────────────────┘        │
-              ▼                                                                               ▼
-           completions         dma: AXI4 master, firewall windows, token buckets ◄── all memory traffic
+            ┌──────────┐   ┌───────────┐   ┌───────┐  step commands to the six datapath units
+AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├──────────────────────────────┐
+            └┬────▲────┘   └───────────┘   └───▲───┘                              │
+             │    │ contain (drain, abort,     │ done / error per step            ▼
+             │    │  reset, counters)          │       ┌──────┐ groups ┌─────┐ rows ┌─────┐
+             │    └────────────────────────────┤       │ wdec ├───────►│ mac ├─────►│ act │
+             ▼                                 │       └──────┘        └──▲──┘      └──┬──┘
+        completions                            │       ┌───────┐ operands │     m_t    │
+                                               │       │ opbuf ├──────────┘◄──────┐    ▼
+                                               │       └───────┘           ┌──────┴──────┐
+                                               └───────────────────────────┤ cell, state │
+                                                                           └─────────────┘
+   dma: AXI4 master, splitting, firewall windows, token buckets, quiet period ◄── all memory traffic
 ```
 
 ## Features
 
 - Layer-steps in wavefront order per job (step (l,t) after (l-1,t) and (l,t-1)), two
-  jobs in flight per tenant, state carried across jobs of a stream group.
+  jobs in flight per tenant, state carried across jobs of a stream group, stream reset
+  and active masks.
 - Row- and bank-balanced sparse weights: every row has exactly K nonzeros, each group
-  of 16 in 16 distinct column banks; INT8 or INT4, K from 16 to dense.
+  of 16 in 16 distinct column banks; INT8 or INT4, K from 16 to dense; every row's
+  count, reserved bits and columns are checked.
 - Bit-exact fixed-point arithmetic: INT32 accumulation, round-to-nearest-even
-  requantization, piecewise-linear sigmoid and tanh, 16-bit cell state.
-- Start-time fair queueing across tenants, token-bucket rate limits, four memory
-  windows per tenant checked on every burst, per-tenant drain, abort and reset.
+  requantization into 24-bit intermediates with one saturation, piecewise-linear
+  sigmoid and tanh from a generated table, 16-bit cell state.
+- Start-time fair queueing across tenants with software-written reciprocal weights,
+  token-bucket rate limits at dispatch, four memory windows per tenant checked on
+  every burst, per-tenant drain, abort and reset, per-tenant counters.
+- Descriptor validation with a field code in the error completion, completion entries
+  reserved before a job is fetched, and error completions that wait for every
+  response of the failed job.
+- A separate bus-stage reset (`axi_rst_n`) so that a block reset alone never leaves
+  the memory system owed write beats, followed by a quiet period that drops late
+  responses.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`
 and the review of the plan `doc/design_review.rst`. Software sees the block through
-`sw/include/bnp_regs.h`.
+`sw/include/bnp_regs.h`, which the testbench also reads through DPI-C.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy;
+`.ci/run` installs what is missing and then runs the test command:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8) |
-| `make test` | every unit and top-level test, closing with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8); waivers in `rtl/lint_waivers.vlt`, each with its reason |
+| `make test` | every unit test (`dv/unit`, full and pnr size) and top-level test (`dv/top`), closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
-| `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
+| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
 
-`rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds.
+`rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
+bound checkers used in simulation. Test data comes from the compressor in
+`dv/compress`, which prunes, quantizes and packs weights and also holds a second,
+independent integer model of the arithmetic.
 
 ## Measured results
 
-None yet.
+| figure | result | target | measured by |
+|---|---|---|---|
+| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,542 cycles | at most 80,000 | `make test-ref_step` |
+| back-to-back reference steps | 75,063 cycles per step, 1,335 array stall cycles per step | none stated | `make test-bandwidth` |
+| fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
+| newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
+| a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
+| two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
+| activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
+| mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
+
+The pnr-size layout and full-size timing have not been obtained yet (see below).
 
 ## Known issues
 
-See `dv/known_issues.txt` for tests that fail today.
+Tests that fail today are listed in `dv/known_issues.txt`; they are reported but do
+not fail `make test`. Beyond that list:
+
+- Mutant m03 survives: it widens a bit-select past its vector, which Verilator masks
+  to the vector width while synthesis drops the write, so no simulated test can see it.
+- `make synth` and `make pnr` have not completed. Four units synthesized alone at full
+  size (activation, cell update, fetcher, weight decoder) meet setup at 2.5 ns with at
+  least 350 ps of slack before placement; the whole top has not been timed, and no
+  layout exists.
+- Several address adds (operand loader, state manager, fetcher, completion writer) are
+  34 to 40 bits wide in one stage, and the token bucket level is a 48-bit three-input
+  add in one stage, beyond the one-32-bit-add rule. The scheduler's pick tree compares
+  48-bit tags, one comparison per stage. The MAC array's `ready` reaches back through
+  the activation unit's row acceptance combinationally. None of these has been timed.
+- GRU layers with rows of four groups or fewer run at about half rate, because an n row
+  waits until its cell's r row has left the sigmoid.
+- The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
+  finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
+- Coverage measurement, the accuracy test against onnxruntime and the gate-level run
+  of the synthesized netlist do not exist yet.
