@@ -5,9 +5,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that broke the plan, worked
 through step by step, with the fix that the plan now carries and the test or run that
-covers it. A second reading of the fixed plan found DR-14 to DR-18. The "covered by"
-column names a test under ``make test`` only where that test exists and runs the
-case; the rest say what is still missing.
+covers it. A second reading of the fixed plan found DR-14 to DR-18. The last column
+names tests under ``make test`` that run the case and pass today; where a case has no
+directed test yet, it says so.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +26,8 @@ case; the rest say what is still missing.
      - The operand buffer allocates both halves. A projected step claims the free
        half for m_t in the cycle it becomes the running step, and the loader only
        takes a half that is neither loaded nor claimed.
-     - ``opbuf`` unit test (three back-to-back projected steps) and its half checkers;
-       top-level ``two_tenants`` not yet passing
+     - ``opbuf`` unit test (twelve projected steps back to back) with the half checkers of
+       ``bnp_opbuf_sva``; top-level ``two_tenants``, bit-exact
    * - DR-02
      - The last gate rows of a projected step are still in the activation and cell
        pipelines when projection row 0 reads the m_t half, so it reads stale values
@@ -35,8 +35,8 @@ case; the rest say what is still missing.
      - high
      - Projection starts only after the cell update reports the step's last m_t
        written.
-     - ``opbuf`` unit test (projection waits for the last m_t); top-level
-       ``ref_step`` not yet passing
+     - ``opbuf`` unit test (projection waits for the last m_t); top-level ``ref_step``, bit-
+       exact
    * - DR-03
      - An input sum of +12 and a recurrent sum of -11.5, each saturated to ±8 before
        the add, give 0 instead of 0.5. The GRU candidate's recurrent part is clipped
@@ -44,14 +44,15 @@ case; the rest say what is still missing.
      - high
      - Both parts are requantized into 24-bit intermediates, added (GRU after the r
        multiply) and saturated once.
-     - ``act`` unit test (large cancelling sums, GRU n rows)
+     - ``act`` unit test (full-range and cancelling sums, GRU n rows); ``ref_model``
+       (SystemVerilog model against the Python model)
    * - DR-04
      - A pre-activation of -8 saturates to 0x8000, whose magnitude indexes segment
        128 of a 128-entry table, so sigmoid(-8) reads as 0.5.
      - high
      - Symmetric saturation at ±(8 - 2^-12) and the segment index clamped at 127.
-     - ``act_table`` exhaustive test over all 65,536 inputs of both functions;
-       ``cell`` unit test (c at both rails)
+     - ``act_table`` over all 65,536 inputs of both functions; ``cell`` unit test (c at both
+       rails)
    * - DR-05
      - One-beat writes of every column record, at 16 writes outstanding and about
        260 cycles of B latency, allow one record per 16 cycles against two needed,
@@ -59,7 +60,8 @@ case; the rest say what is still missing.
      - medium
      - The state manager merges each destination's records into 16-beat bursts and
        flushes at the end of the step.
-     - ``state`` unit test (burst lengths); top-level ``bandwidth`` not yet passing
+     - ``state`` unit test (16-beat bursts); top-level ``bandwidth`` (every state write burst
+       is 16 beats) and ``ref_step`` (77,542 cycles)
    * - DR-06
      - A tenant's bucket at 8 bytes per cycle holds back its weight bursts while its
        step holds the only engine: the step takes 295,000 cycles while charged
@@ -67,7 +69,8 @@ case; the rest say what is still missing.
      - high
      - The bucket gates dispatch: a step's bytes are taken at dispatch, and a tenant
        is a candidate only while its bucket is not negative.
-     - ``sched`` unit test (rate-limited tenant); ``dma`` unit test (bucket levels)
+     - ``sched`` unit test (rate-limited tenant); ``dma`` unit test (bucket levels); top-
+       level ``bucket_limit``
    * - DR-07
      - SLVERR on the beat with groups 6 and 7 of a row kills tenant A's step, and
        tenant B's next step adds onto the six groups left in the accumulators. The
@@ -75,15 +78,17 @@ case; the rest say what is still missing.
      - high
      - The first group of each row loads the accumulators, and every unit clears its
        per-row and per-cell state at step start and kill.
-     - ``mac`` unit test (start of row after a killed partial row); ``wdec`` unit
-       test (kill in mid-step); a top-level SLVERR case does not exist yet
+     - ``mac`` unit test (start of row after a killed partial row); ``wdec`` unit test
+       (faults and kills in mid-step); top-level ``slverr_ordering`` (SLVERR in mid-
+       row, then another tenant's step bit-exact)
    * - DR-08
      - A tenant set to weight 0 while holding a ready step makes "no candidate has
        credit" true every cycle, and another tenant's deficit grows until it wraps.
      - high
      - Weight 0 means no work. Fair queueing (DR-14) has no deficits to wrap, and
        tags are compared by difference.
-     - ``sched`` unit test (weight changes and zero weight)
+     - ``sched`` unit test (a weight-0 tenant is never dispatched, weights reset between
+       phases); no directed case of a weight set to zero in mid-run yet
    * - DR-09
      - With the block reset alone in mid-traffic, late R beats on a reused ID are
        taken as a new step's weights, and late B responses underflow the outstanding
@@ -91,8 +96,7 @@ case; the rest say what is still missing.
      - high
      - After reset the master issues nothing for a quiet period of 4,096 cycles and
        drops every R and B left over; idle status follows.
-     - ``dma`` unit test (quiet period, memory not reset); top-level
-       ``block_reset`` not yet passing
+     - ``dma`` unit test (block resets with the memory not reset); top-level ``block_reset``
    * - DR-10
      - A burst denied by the firewall gets an error response at once, ahead of an
        earlier burst of the same client, so errors and data are matched to the wrong
@@ -100,7 +104,8 @@ case; the rest say what is still missing.
      - high
      - The denied burst's error response is returned in order with the client's
        other bursts.
-     - ``dma`` unit test (denials mixed with data on one client)
+     - ``dma`` unit test (denials in order with data on one client); top-level ``isolation``
+       (weights outside the windows)
    * - DR-11
      - Eight weight bursts in flight at a 286-cycle round trip give 0.448 beat per
        cycle against 0.5 needed, and a fair share of the read port while operands
@@ -108,15 +113,16 @@ case; the rest say what is still missing.
      - high
      - The weight stream has first call on the read port while its buffer has room,
        with up to 16 bursts in flight.
-     - ``dma`` unit test (weight priority); top-level ``ref_step`` and
-       ``bandwidth`` not yet passing
+     - ``dma`` unit test (weight priority, 16 weight reads in flight); top-level ``ref_step``
+       and ``bandwidth``
    * - DR-12
      - Plain deficit round robin with one step per pick gives the round A B C D A B
        A B A A A A, and A's share over a sliding 200,000-cycle window reaches 55.3%,
        5.3 points off.
      - high
      - Tenants are interleaved smoothly by virtual-time tags (DR-14).
-     - ``sched`` unit test (8:4:2:2 shares over windows)
+     - ``sched`` unit test; top-level ``fairness`` (worst share error 1.1 points over
+       200,000-cycle windows)
    * - DR-13
      - A newcomer that arrives while a step runs and the next is chosen waits for
        both and then for up to three tenants ahead in round-robin order: five steps
@@ -124,15 +130,16 @@ case; the rest say what is still missing.
      - high
      - A tenant that gains work starts at the current virtual time, so it is
        dispatched after at most one step of each other tenant.
-     - ``sched`` unit test (newcomer with four backlogged tenants) and the bound
-       checker in ``bnp_sched_sva``
+     - ``sched`` unit test and the bound checker in ``bnp_sched_sva``; top-level ``fairness``
+       (newcomer after 2 steps of others)
    * - DR-14
      - Tenants that post short jobs and rejoin repeatedly were each placed one above
        the largest deficit, ahead of a backlogged tenant, which then never ran.
      - high
      - Start-time fair queueing: a rejoining tenant starts at the later of its own
        finish tag and the virtual time, so debt survives idling.
-     - ``sched`` unit test (three rejoining tenants against a backlogged one)
+     - ``sched`` unit test (three rejoining tenants against a backlogged one); top-level
+       ``fairness`` (backlogged share 24.9%)
    * - DR-15
      - A block reset in the middle of a write burst leaves the interconnect owed W
        beats, so the first write after the quiet period becomes the tail of the old
@@ -141,22 +148,24 @@ case; the rest say what is still missing.
      - The AXI request and write-data stage has its own reset (``axi_rst_n``). After
        a block reset alone it completes owed bursts with ``WSTRB`` zero and keeps a
        presented address valid until accepted.
-     - ``dma`` unit test (rst_n alone in mid write burst, memory not reset)
+     - ``dma`` unit test (rst_n alone in mid write burst, memory not reset: whole bursts,
+       owed beats strobed zero)
    * - DR-16
      - An error completion could overtake the failed job's writes, or wait forever
        on a per-tenant count that the tenant's other job keeps above zero.
      - high
      - Outstanding transactions are counted per job slot too, and a job's completion
        waits for its own slot's count to reach zero.
-     - ``sched`` unit test (completion after slot idle); ``dma`` unit test (slot
-       counts)
+     - ``sched`` unit test (completion after the slot is idle); top-level ``slverr_ordering``
+       (record after the last B of the failed job)
    * - DR-17
      - A rate-limited tenant with work still added its weight to W, so the others'
        deficits drained until they saturated and their 2:1 ratio became 1:1.
      - high
      - With fair-queueing tags a tenant that is not a candidate changes nothing for
        the others.
-     - ``sched`` unit test (rate-limited tenant keeps the others' ratio)
+     - ``sched`` unit test (a rate-limited fifth tenant); top-level ``bucket_limit`` (66.8%
+       against 66.7%)
    * - DR-18
      - Nothing said what a full completion ring does: overwriting loses a record, and
        holding the shared completion writer stops every other tenant.
@@ -164,5 +173,5 @@ case; the rest say what is still missing.
      - A completion consumer index per tenant, and one completion entry reserved
        before each job is fetched. A tenant without room stops only its own
        fetching.
-     - ``host_if`` unit test (ring room and reservations); ``job_fetch`` unit test
-       (no fetch without room)
+     - ``host_if`` unit test (ring room and reservations); ``job_fetch`` unit test; top-level
+       ``cpl_ring_full``
