@@ -127,10 +127,26 @@ so no division is needed for GRU's three rows per cell.
 The MAC array issues one operand read per group. Lane j reads bank j of the current
 half at the group's offset j, and the data returns two cycles later. The
 multipliers, the two halves of the adder tree and the accumulate are separate
-stages. The start-of-row group loads the accumulators instead of adding, so nothing
-of an earlier row or a killed step can leak. At the end of a row both sums plus
-their biases (saturating) move into the hold register, which the activation unit
-drains. The array stalls its group stream while the hold register is still full.
+stages. The first tree stage adds the lanes of each quarter, the second adds the
+four quarters, each as a balanced tree of two adder levels at full size, and the
+accumulate is one 32-bit add. The start-of-row group loads the accumulators instead
+of adding, so nothing of an earlier row or a killed step can leak. At the end of a
+row both sums plus their biases (saturating) move into the hold register, which the
+activation unit drains; the sums of a row's last group are in the accumulators six
+cycles after its read and in the hold register seven. The array holds its group
+stream back before the read while the hold register and its skid rows could not
+take every row in flight, so nothing past the operand read ever stalls.
+
+Everything the array drives toward the weight decoder and the operand buffer comes
+from its own flops. Group acceptance is the state of a one-group skid register in
+front of the issue stage, which keeps the group stream at one group per cycle. The
+operand buffer's ``gate_ready`` and ``proj_ready`` with their tags and halves are
+registered on the way in, so a read goes out on the buffer's state of the cycle
+before. That is safe because the buffer drops a ready only after the phase's end
+pulse or a cycle after a kill; a read may still go out in the cycle of its step's
+kill, and the buffer keeps a killed step's halves past that cycle. The activation
+unit's ``row.ready`` moves only the hold register and the skid rows; it reaches the
+issue stage through the registered row credit count.
 
 The activation unit takes a row as ``ACT_CHUNKS`` chunks of ``ACT_LANES`` streams
 (16 at full size), requantizes the two parts, adds them and saturates once, then

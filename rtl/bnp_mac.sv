@@ -1,9 +1,15 @@
 // MAC array. Each group issues one operand read, multiplies its lanes by every
-// stream's operands, reduces the products in a two-stage adder tree and adds the
-// sum into the input or recurrent accumulator of each stream. At the end of a row
+// stream's operands, reduces the products in a two-stage balanced adder tree and adds
+// the sum into the input or recurrent accumulator of each stream. At the end of a row
 // the biases are added with saturation on the way into the hold register. Groups are
 // held back before the operand read whenever a finished row could find no place, so
 // nothing past the read ever has to stall.
+//
+// Timing at the unit boundary: grp.ready is a flop (a skid register takes the group
+// that arrives while the issue stage waits), the operand buffer's running-step state
+// is registered on the way in, so everything this unit drives toward the weight
+// decoder and the operand buffer comes from its own flops. row.ready only moves the
+// hold register and the skid rows; the issue stage sees it through the credit count.
 module bnp_mac
   import bnp_pkg::*;
 (
@@ -17,8 +23,11 @@ module bnp_mac
 
   localparam int PROD_W = 2 * W8_W;
   localparam int SUM_W = PROD_W + LANE_W;
+  // Tree: the first stage adds the lanes of each part, the second the parts, each
+  // in a balanced tree of at most two adder levels at full size.
   localparam int TREE_PARTS = (LANES < 4) ? LANES : 4;
   localparam int PART_LANES = LANES / TREE_PARTS;
+  localparam int PART_W = PROD_W + $clog2(PART_LANES);
   // The skid rows fill at most 4,096 bits of flops, one row at full size and eight at
   // pnr size, and every row in flight past the operand read holds a credit.
   localparam int ROW_BITS = STREAMS * 2 * ACC_W;
@@ -57,6 +66,18 @@ module bnp_mac
   logic pop;
   logic [1:0] holds;
 
+  // Skid register in front of the issue stage
+  logic spare_valid;
+  wgroup_t spare;
+
+  // Operand buffer's running step, registered on the way in
+  logic gate_ready_q;
+  logic [TAG_W-1:0] gate_tag_q;
+  logic gate_half_q;
+  logic proj_ready_q;
+  logic [TAG_W-1:0] proj_tag_q;
+  logic proj_half_q;
+
   // Group issue stage
   logic s0_valid;
   wgroup_t s0;
@@ -64,6 +85,7 @@ module bnp_mac
   logic s0_phase_ok;
   logic s0_credit_ok;
   logic s0_fire;
+  logic s0_take;
   logic [OWED_W-1:0] owed;
 
   // Read, multiply, tree and accumulate stages
@@ -71,9 +93,9 @@ module bnp_mac
   item_t [PIPE_STAGES-1:0] stage;
   logic [1:0][LANES-1:0][W8_W-1:0] read_weight;
   logic [LANES-1:0][STREAMS-1:0][PROD_W-1:0] product;
-  logic [STREAMS-1:0][TREE_PARTS-1:0][SUM_W-1:0] partial;
+  logic [STREAMS-1:0][TREE_PARTS-1:0][PART_W-1:0] partial;
   logic [STREAMS-1:0][SUM_W-1:0] total;
-  logic [STREAMS-1:0][TREE_PARTS-1:0][SUM_W-1:0] partial_next;
+  logic [STREAMS-1:0][TREE_PARTS-1:0][PART_W-1:0] partial_next;
   logic [STREAMS-1:0][SUM_W-1:0] total_next;
   logic [STREAMS-1:0][ACC_W-1:0] addend;
   logic [STREAMS-1:0][ACC_W-1:0] acc_x;
@@ -144,32 +166,67 @@ module bnp_mac
     end
   end
 
-  // Issue stage, waiting for the operand half of the step and for row room
-  assign s0_dead = s0_valid && tag_dying(s0.tag);
-  assign s0_phase_ok = (s0.phase == PH_PROJ) ? (rd.proj_ready && (rd.proj_tag == s0.tag)) :
-      (rd.gate_ready && (rd.gate_tag == s0.tag));
+  // The operand buffer's view of the running step, one cycle old. It drops a ready
+  // only after the phase's end pulse or a cycle after a kill, and the array has
+  // issued its last read of that phase or knows of the kill by then, so the read
+  // below never finds the half gone. A read may go out in the cycle of its step's
+  // kill; the buffer keeps a killed step's halves for at least that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_ready_q <= 1'b0;
+      proj_ready_q <= 1'b0;
+    end else begin
+      gate_ready_q <= rd.gate_ready;
+      proj_ready_q <= rd.proj_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gate_tag_q  <= rd.gate_tag;
+    gate_half_q <= rd.gate_half;
+    proj_tag_q  <= rd.proj_tag;
+    proj_half_q <= rd.proj_half;
+  end
+
+  // Issue stage, waiting for the operand half of the step and for row room. The read
+  // depends on flops only: a kill in this cycle drops the group only from the next.
+  assign s0_phase_ok = (s0.phase == PH_PROJ) ? (proj_ready_q && (proj_tag_q == s0.tag)) :
+      (gate_ready_q && (gate_tag_q == s0.tag));
   assign s0_credit_ok = !s0.eor || (32'(owed) < ROW_CREDITS);
-  assign s0_fire = s0_valid && !s0_dead && s0_phase_ok && s0_credit_ok;
-  assign grp.ready = !s0_valid || s0_fire || s0_dead;
+  assign s0_fire = s0_valid && !tag_dead(s0.tag) && s0_phase_ok && s0_credit_ok;
+  assign s0_dead = s0_valid && tag_dying(s0.tag);
+  assign s0_take = !s0_valid || s0_fire || s0_dead;
 
   assign rd.rd_valid = s0_fire;
-  assign rd.rd_half = (s0.phase == PH_PROJ) ? rd.proj_half : rd.gate_half;
+  assign rd.rd_half = (s0.phase == PH_PROJ) ? proj_half_q : gate_half_q;
   assign rd.rd_offset = s0.offset;
   assign rd.gate_end = s0_fire && s0.eor && s0.row.last && (s0.phase == PH_GATE);
   assign rd.proj_end = s0_fire && s0.eor && s0.row.last && (s0.phase == PH_PROJ);
   assign rd.end_tag = s0.tag;
 
+  // Skid register: a group that arrives while the issue stage waits lands here, and
+  // the decoder sees ready drop a cycle later. The issue stage takes the skid
+  // register first, so groups keep their order.
+  assign grp.ready = !spare_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid <= 1'b0;
-    end else if (grp.ready) begin
-      s0_valid <= grp.valid;
+      spare_valid <= 1'b0;
+    end else if (s0_take) begin
+      s0_valid <= spare_valid || grp.valid;
+      spare_valid <= 1'b0;
+    end else if (grp.valid) begin
+      spare_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grp.ready && grp.valid) begin
-      s0 <= grp.group;
+    if (s0_take) begin
+      s0 <= spare_valid ? spare : grp.group;
+    end
+    if (!s0_take && !spare_valid && grp.valid) begin
+      spare <= grp.group;
     end
   end
 
@@ -212,20 +269,33 @@ module bnp_mac
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      for (int p = 0; p < TREE_PARTS; p++) begin
-        partial_next[s][p] = '0;
-        for (int j = p * PART_LANES; j < (p + 1) * PART_LANES; j++) begin
-          partial_next[s][p] = partial_next[s][p] + SUM_W'($signed(product[j][s]));
-        end
-      end
-      total_next[s] = '0;
-      for (int p = 0; p < TREE_PARTS; p++) begin
-        total_next[s] = total_next[s] + partial[s][p];
-      end
-      addend[s] = ACC_W'($signed(total[s]));
+  // Balanced trees: the lanes of each part in the first stage, the parts in the second
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    logic [TREE_PARTS-1:0][PART_LANES-1:0][PROD_W-1:0] lane_products;
+
+    for (genvar j = 0; j < LANES; j++) begin : g_lane
+      assign lane_products[j/PART_LANES][j%PART_LANES] = product[j][s];
     end
+
+    for (genvar p = 0; p < TREE_PARTS; p++) begin : g_part
+      bnp_mac_tree #(
+          .N   (PART_LANES),
+          .IN_W(PROD_W)
+      ) u_lanes (
+          .in (lane_products[p]),
+          .sum(partial_next[s][p])
+      );
+    end
+
+    bnp_mac_tree #(
+        .N   (TREE_PARTS),
+        .IN_W(PART_W)
+    ) u_parts (
+        .in (partial[s]),
+        .sum(total_next[s])
+    );
+
+    assign addend[s] = ACC_W'($signed(total[s]));
   end
 
   always_ff @(posedge clk) begin
@@ -319,7 +389,8 @@ module bnp_mac
   // Anything of a queue entry still inside
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      holds[e] = (s0_valid && (s0.tag == entry_tag[e])) ||
+      holds[e] = (spare_valid && (spare.tag == entry_tag[e])) ||
+          (s0_valid && (s0.tag == entry_tag[e])) ||
           (bias_valid && (bias_meta.tag == entry_tag[e])) ||
           (hold_valid && (hold.meta.tag == entry_tag[e]));
       for (int i = 0; i < PIPE_STAGES; i++) begin

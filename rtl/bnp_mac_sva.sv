@@ -3,10 +3,17 @@ module bnp_mac_sva
   import bnp_pkg::*;
 #(
     parameter int ROW_CREDITS = 2,
-    parameter int SKID_ROWS   = 1
+    parameter int SKID_ROWS   = 1,
+    parameter int PIPE_STAGES = 5
 ) (
     input logic clk,
     input logic rst_n,
+    input logic grp_valid,
+    input logic grp_ready,
+    input logic spare_valid,
+    input logic s0_valid,
+    input logic s0_take,
+    input logic bias_valid,
     input logic cmd_valid,
     input logic cmd_ready,
     input logic pop,
@@ -44,17 +51,37 @@ module bnp_mac_sva
   a_pop_valid :
   assert property (pop |-> valid[head]);
 
-  // Operand reads only for the running step's phase, one end per phase
+  // Group acceptance is the skid register's state, a flop, and the skid register
+  // only fills behind a group that waits in the issue stage
+  a_grp_ready :
+  assert property (grp_ready == !spare_valid);
+  a_skid_behind :
+  assert property (spare_valid |-> s0_valid);
+  a_skid_fill :
+  assert property (grp_valid && grp_ready && !s0_take |=> spare_valid);
+
+  // Operand reads only for the running step's phase, one end per phase. The read is
+  // decided on the buffer's state of the cycle before, which must still hold.
   a_read_gate :
   assert property (rd_valid && s0_phase == PH_GATE |-> gate_ready && gate_tag == s0_tag);
   a_read_proj :
   assert property (rd_valid && s0_phase == PH_PROJ |-> proj_ready && proj_tag == s0_tag);
+  a_read_gate_before :
+  assert property (rd_valid && s0_phase == PH_GATE |-> $past(gate_ready) && $past(gate_tag) == s0_tag);
+  a_read_proj_before :
+  assert property (rd_valid && s0_phase == PH_PROJ |-> $past(proj_ready) && $past(proj_tag) == s0_tag);
   a_read_fire :
   assert property (rd_valid == s0_fire);
   a_end_read :
   assert property (gate_end || proj_end |-> rd_valid && s0_eor && s0_last);
   a_end_one :
   assert property (!(gate_end && proj_end));
+
+  // A row reaches the bias stage PIPE_STAGES + 1 cycles after the read of its last group
+  a_row_latency :
+  assert property (s0_fire && s0_eor |-> ##(PIPE_STAGES + 1) bias_valid);
+  a_row_latency_back :
+  assert property (bias_valid |-> $past(s0_fire && s0_eor, PIPE_STAGES + 1));
 
   // Row room: credits cover the hold register and the skid rows
   a_owed_max :
@@ -72,10 +99,17 @@ endmodule
 
 bind bnp_mac bnp_mac_sva #(
     .ROW_CREDITS(ROW_CREDITS),
-    .SKID_ROWS  (SKID_ROWS)
+    .SKID_ROWS  (SKID_ROWS),
+    .PIPE_STAGES(PIPE_STAGES)
 ) u_mac_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .grp_valid(grp.valid),
+    .grp_ready(grp.ready),
+    .spare_valid(spare_valid),
+    .s0_valid(s0_valid),
+    .s0_take(s0_take),
+    .bias_valid(bias_valid),
     .cmd_valid(step.cmd_valid),
     .cmd_ready(step.cmd_ready),
     .pop(pop),

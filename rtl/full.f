@@ -37,6 +37,7 @@ rtl/bnp_fetch_table.sv
 rtl/bnp_job_fetch.sv
 rtl/bnp_wdec_req.sv
 rtl/bnp_wdec.sv
+rtl/bnp_mac_tree.sv
 rtl/bnp_mac.sv
 rtl/bnp_dma_fifo.sv
 rtl/bnp_dma_rr.sv

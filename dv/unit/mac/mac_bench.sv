@@ -46,6 +46,7 @@ module mac_bench
   bit st_plstm[MAX_STEPS];
   bit st_gate_half[MAX_STEPS];
   bit st_killed[MAX_STEPS];
+  bit st_kill_seen[MAX_STEPS];
   bit st_kill_plan[MAX_STEPS];
   int st_kill_after[MAX_STEPS];
   bit st_gate_ended[MAX_STEPS];
@@ -62,6 +63,11 @@ module mac_bench
   int saturations = 0;
   int killed_steps = 0;
   int sink_pct = 100;
+  // Sink like the activation unit: ready is a flop, low for ACT_CHUNKS - 1 cycles after
+  // each row it takes while it issues the row's chunks
+  bit sink_act = 1'b0;
+  int sink_busy = 0;
+  int reads_at_kill = 0;
   int source_pct = 100;
   longint cycle = 0;
   int seed = 1;
@@ -166,6 +172,7 @@ module mac_bench
     st_rows_got[sid] = 0;
     st_groups_sent[sid] = 0;
     st_killed[sid] = 1'b0;
+    st_kill_seen[sid] = 1'b0;
     st_kill_plan[sid] = kill;
     st_kill_after[sid] = $urandom_range(1, st_group_count[sid]);
     st_gate_ended[sid] = 1'b0;
@@ -214,7 +221,15 @@ module mac_bench
         rows_checked++;
       end
     end
-    row.ready <= ($urandom_range(0, 99) < sink_pct);
+    if (sink_act) begin
+      if (row.valid && row.ready) sink_busy = ACT_CHUNKS - 1;
+      else if (sink_busy > 0) sink_busy--;
+      row.ready <= (sink_busy == 0) && ($urandom_range(0, 99) < sink_pct);
+    end else begin
+      row.ready <= ($urandom_range(0, 99) < sink_pct);
+    end
+    // Reads that go out in the cycle of their step's kill
+    if (rst_n && rd.rd_valid && step.kill_valid && rd.end_tag == step.kill_tag) reads_at_kill++;
   end
 
   // Done reports in command order
@@ -245,7 +260,8 @@ module mac_bench
     end
   end
 
-  // Operand buffer: running step's halves, read data two cycles after the read
+  // Operand buffer: running step's halves, read data two cycles after the read. Like
+  // bnp_opbuf it registers a kill and drops the killed step's ready a cycle later.
   int run_step;
   int run_wait;
   logic read_v;
@@ -266,6 +282,9 @@ module mac_bench
             !(rd.proj_ready && rd.rd_half == rd.proj_half)) begin
           fail("operand read without a matching ready half");
         end
+      end
+      if (step.kill_valid && tag_step[step.kill_tag] >= 0) begin
+        st_kill_seen[tag_step[step.kill_tag]] = 1'b1;
       end
       read_v <= rd.rd_valid;
       read_half <= rd.rd_half;
@@ -293,7 +312,7 @@ module mac_bench
 
       // Next running step, in command order, once the previous one ended or was killed
       if (run_step >= 0) begin
-        if (st_killed[run_step] || (st_plstm[run_step] ? st_proj_ended[run_step] :
+        if (st_kill_seen[run_step] || (st_plstm[run_step] ? st_proj_ended[run_step] :
                                     st_gate_ended[run_step])) begin
           rd.gate_ready <= 1'b0;
           rd.proj_ready <= 1'b0;
@@ -373,15 +392,18 @@ module mac_bench
     end
   end
 
-  // Operand reads of the throughput step
+  // Operand reads of the throughput step: rows of 8 groups, then rows as short as the
+  // activation unit can take at full rate (one row per ACT_CHUNKS cycles)
   localparam int PERF_GROUPS = 8;
+  localparam int PERF_SHORT = ACT_CHUNKS;
   int perf_first = -1;
+  int perf_step = -1;
   int perf_groups = 0;
   longint perf_start = 0;
   longint perf_last = 0;
   always @(posedge clk) begin
-    if (rst_n && rd.rd_valid && rd.gate_ready && perf_first >= 0 &&
-        rd.gate_tag == st_tag[perf_first] && tag_step[rd.gate_tag] == perf_first) begin
+    if (rst_n && rd.rd_valid && rd.gate_ready && perf_step >= 0 &&
+        rd.gate_tag == st_tag[perf_step] && tag_step[rd.gate_tag] == perf_step) begin
       if (perf_groups == 0) perf_start = cycle;
       perf_last = cycle;
       perf_groups++;
@@ -439,9 +461,11 @@ module mac_bench
       build_step(sid, (sid >= 2) && ($urandom_range(0, 5) == 0), 0);
       steps_built++;
     end
-    // Throughput steps: long rows with a sink that is always ready
+    // Throughput steps, with a sink that takes a row whenever the activation unit can
     perf_first = steps_built;
     build_step(steps_built, 1'b0, PERF_GROUPS);
+    steps_built++;
+    build_step(steps_built, 1'b0, PERF_SHORT);
     steps_built++;
 
     repeat (5) @(negedge clk);
@@ -464,6 +488,7 @@ module mac_bench
     rst_n = 1'b1;
 
     for (int sid = 0; sid < perf_first; sid++) begin
+      sink_act = (sid % 8) >= 4;
       case (sid % 4)
         0: begin
           sink_pct   = 100;
@@ -486,17 +511,26 @@ module mac_bench
     end
     while (order.size() != 0) @(negedge clk);
     sink_pct = 100;
+    sink_act = 1'b1;
     source_pct = 100;
-    issue_step(perf_first);
-    while (order.size() != 0) @(negedge clk);
-    repeat (50) @(negedge clk);
-    if (perf_groups != st_group_count[perf_first]) fail("throughput step incomplete");
-    else if (real'(perf_groups) / real'(perf_last - perf_start + 1) < 0.95) begin
-      fail($sformatf("%0d groups in rows of %0d took %0d cycles", perf_groups, PERF_GROUPS,
-                     perf_last - perf_start + 1));
+    for (int sid = perf_first; sid < steps_built; sid++) begin
+      int gpr;
+      gpr = (sid == perf_first) ? PERF_GROUPS : PERF_SHORT;
+      perf_step = sid;
+      perf_groups = 0;
+      issue_step(sid);
+      while (order.size() != 0) @(negedge clk);
+      repeat (50) @(negedge clk);
+      if (perf_groups != st_group_count[sid]) fail("throughput step incomplete");
+      else if (real'(perf_groups) / real'(perf_last - perf_start + 1) < 0.95) begin
+        fail($sformatf("%0d groups in rows of %0d took %0d cycles", perf_groups, gpr,
+                       perf_last - perf_start + 1));
+      end
+      $display("%s: throughput step %0d groups in rows of %0d in %0d cycles", NAME, perf_groups,
+               gpr, perf_last - perf_start + 1);
     end
-    $display("%s: throughput step %0d groups in %0d cycles", NAME, perf_groups,
-             perf_last - perf_start + 1);
+    perf_step = -1;
+    $display("%s: %0d reads in the cycle of their step's kill", NAME, reads_at_kill);
 
     if (grp.valid || row.valid) fail("traffic left at the end");
     if (saturations == 0) fail("no row saturated");
