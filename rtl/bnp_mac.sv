@@ -54,16 +54,20 @@ module bnp_mac
     logic [STREAMS-1:0][ACC_W-1:0] acc_h;
   } row_t;
 
-  // Command queue
+  // Command queue. Head and pop are read only by the bound checker, push and
+  // push_index not at all.
   logic [1:0][TAG_W-1:0] entry_tag;
   logic [1:0] entry_plstm;
   logic [1:0] valid;
   logic [1:0] dead;
-  logic [1:0] finished;
+  logic [1:0] finish;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic head;
+  logic push;
   logic push_index;
-  logic [1:0] kill_hit;
   logic pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] kill_hit;
   logic [1:0] holds;
 
   // Skid register in front of the issue stage
@@ -151,20 +155,34 @@ module bnp_mac
   endfunction
 
   function automatic logic tag_dying(input logic [TAG_W-1:0] tag);
-    return tag_dead(tag) ||
-        (step.kill_valid && (step.kill_tag == tag) &&
-         ((valid[0] && (entry_tag[0] == tag)) || (valid[1] && (entry_tag[1] == tag))));
+    return tag_dead(tag) || (kill_hit[0] && (entry_tag[0] == tag)) ||
+        (kill_hit[1] && (entry_tag[1] == tag));
   endfunction
 
-  // Queue
-  assign step.cmd_ready = !(valid[0] && valid[1]);
-  assign push_index = valid[head] ? !head : head;
-
-  always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      kill_hit[e] = valid[e] && step.kill_valid && (step.kill_tag == entry_tag[e]);
-    end
-  end
+  // Queue: the shared step queue with one payload bit, projected LSTM. A step is done
+  // the cycle after its final row is taken, or once nothing of a killed step is left.
+  // The array raises no errors of its own.
+  bnp_step_queue #(
+      .payload_t(logic)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(step.cmd.ltype == LT_PLSTM),
+      .finish(finish),
+      .idle(~holds),
+      .error_valid(2'b00),
+      .error_status({ST_OK, ST_OK}),
+      .head(head),
+      .push(push),
+      .push_index(push_index),
+      .pop(pop),
+      .entry_valid(valid),
+      .entry_tag(entry_tag),
+      .entry_payload(entry_plstm),
+      .entry_drop(dead),
+      .kill_hit(kill_hit)
+  );
 
   // The operand buffer's view of the running step, one cycle old. It drops a ready
   // only after the phase's end pulse or a cycle after a kill, and the array has
@@ -417,42 +435,14 @@ module bnp_mac
     end
   end
 
-  assign pop = valid[head] && (finished[head] || (dead[head] && !holds[head]));
-
+  // Final row taken, one cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid <= '0;
-      dead <= '0;
-      finished <= '0;
-      head <= 1'b0;
-      entry_tag <= '0;
-      entry_plstm <= '0;
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
+      finish <= '0;
     end else begin
-      step.done_valid <= pop;
-      if (pop) begin
-        step.done_tag <= entry_tag[head];
-        step.done_status <= dead[head] ? ST_ABORTED : ST_OK;
-        valid[head] <= 1'b0;
-        head <= !head;
-      end
       for (int e = 0; e < 2; e++) begin
-        if (kill_hit[e]) begin
-          dead[e] <= 1'b1;
-        end
-        if (row.valid && row.ready && final_row && valid[e] &&
-            (entry_tag[e] == hold.meta.tag)) begin
-          finished[e] <= 1'b1;
-        end
-      end
-      if (step.cmd_valid) begin
-        valid[push_index] <= 1'b1;
-        dead[push_index] <= 1'b0;
-        finished[push_index] <= 1'b0;
-        entry_tag[push_index] <= step.cmd.tag;
-        entry_plstm[push_index] <= step.cmd.ltype == LT_PLSTM;
+        finish[e] <= row.valid && row.ready && final_row && valid[e] &&
+            (entry_tag[e] == hold.meta.tag);
       end
     end
   end
