@@ -102,6 +102,9 @@ module bnp_mac
   logic [STREAMS-1:0][TREE_PARTS-1:0][PART_W-1:0] partial_next;
   logic [STREAMS-1:0][SUM_W-1:0] total_next;
   logic [STREAMS-1:0][ACC_W-1:0] addend;
+  logic acc_keep;
+  logic acc_add_x;
+  logic acc_add_h;
   logic [STREAMS-1:0][ACC_W-1:0] acc_x;
   logic [STREAMS-1:0][ACC_W-1:0] acc_h;
 
@@ -321,22 +324,26 @@ module bnp_mac
     total   <= total_next;
   end
 
-  // The start-of-row group loads its part and clears the other one
+  // The start-of-row group loads its part and clears the other one. The controls are
+  // registered a stage early and gate the adder's operands, so the accumulate is one
+  // 32-bit add with nothing behind it: a cleared accumulator adds from zero, a part
+  // the group does not feed adds zero.
   always_ff @(posedge clk) begin
-    if (stage_valid[PIPE_STAGES-1]) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (stage[PIPE_STAGES-1].part == PART_X) begin
-          acc_x[s] <= stage[PIPE_STAGES-1].sor ? addend[s] : acc_x[s] + addend[s];
-          if (stage[PIPE_STAGES-1].sor) begin
-            acc_h[s] <= '0;
-          end
-        end else begin
-          acc_h[s] <= stage[PIPE_STAGES-1].sor ? addend[s] : acc_h[s] + addend[s];
-          if (stage[PIPE_STAGES-1].sor) begin
-            acc_x[s] <= '0;
-          end
-        end
-      end
+    if (!rst_n) begin
+      acc_keep  <= 1'b1;
+      acc_add_x <= 1'b0;
+      acc_add_h <= 1'b0;
+    end else begin
+      acc_keep  <= !(stage_valid[PIPE_STAGES-2] && stage[PIPE_STAGES-2].sor);
+      acc_add_x <= stage_valid[PIPE_STAGES-2] && (stage[PIPE_STAGES-2].part == PART_X);
+      acc_add_h <= stage_valid[PIPE_STAGES-2] && (stage[PIPE_STAGES-2].part != PART_X);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < STREAMS; s++) begin
+      acc_x[s] <= (acc_keep ? acc_x[s] : '0) + (acc_add_x ? addend[s] : '0);
+      acc_h[s] <= (acc_keep ? acc_h[s] : '0) + (acc_add_h ? addend[s] : '0);
     end
   end
 
