@@ -146,7 +146,9 @@ before. That is safe because the buffer drops a ready only after the phase's end
 pulse or a cycle after a kill; a read may still go out in the cycle of its step's
 kill, and the buffer keeps a killed step's halves past that cycle. The activation
 unit's ``row.ready`` moves only the hold register and the skid rows; it reaches the
-issue stage through the registered row credit count.
+issue stage through the registered row credit count. The array's step commands wait
+in the shared two-entry ``bnp_step_queue``; a step is done the cycle after its final
+row is taken, or once nothing of a killed step is left in the array.
 
 The activation unit takes a row as ``ACT_CHUNKS`` chunks of ``ACT_LANES`` streams
 (16 at full size), requantizes the two parts, adds them and saturates once, then
