@@ -44,11 +44,13 @@ PNR_WORK = $(abspath $(BUILD)/pnr)
 
 .PHONY: synth pnr
 
-# Full size, synthesis and timing only
+# Full size, synthesis and timing only, then the figures of syn/report
+SYNTH_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=$(SYNTH_WORK)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=$(SYNTH_WORK) synth-report
-	@echo "Reports: $(SYNTH_WORK)/reports/asap7/bnp_full/base (timing in 1_2_yosys_metrics.log under logs/)"
+	$(SYNTH_FLOW) synth-report
+	syn/report $(SYNTH_WORK) bnp_full $$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
 # pnr build through routing and the final report
 pnr:
