@@ -48,13 +48,16 @@ module bnp_state_prefetch
   localparam int REQ_PTR_W = $clog2(REQS);
   localparam int REQ_CNT_W = REQ_PTR_W + 1;
   localparam int LEFT_W = DIM_W + 1;
+  localparam int ADDR_LOW_W = 24;
 
   // Issue side
   logic [QUEUE-1:0] slot_started;
   logic [QUEUE-1:0][REQ_CNT_W-1:0] slot_pending;
   logic fetch_active;
   logic fetch_slot;
-  logic [AXI_ADDR_W-1:0] fetch_addr;
+  logic [AXI_ADDR_W-1:ADDR_LOW_W] fetch_high;
+  logic [ADDR_LOW_W-1:0] fetch_low;
+  logic fetch_carry;
   logic [LEFT_W-1:0] fetch_left;
   logic [LEFT_W-1:0] fetch_beats;
   logic fetch_issue;
@@ -116,9 +119,10 @@ module bnp_state_prefetch
 
   assign fetch_beats = (fetch_left > LEFT_W'(REQ_BEATS)) ? LEFT_W'(REQ_BEATS) : fetch_left;
   assign fetch_room = CREDIT_W'(fetch_beats >> KEEP_SHIFT);
-  assign st_rd.req_valid = fetch_active && (credit >= fetch_room) &&
+  // A carry out of the low address part takes one cycle without a request
+  assign st_rd.req_valid = fetch_active && !fetch_carry && (credit >= fetch_room) &&
                            (req_count != REQ_CNT_W'(REQS));
-  assign st_rd.req.addr = fetch_addr;
+  assign st_rd.req.addr = {fetch_high, fetch_low};
   assign st_rd.req.beats_m1 = AXI_LEN_W'(fetch_beats - 1'b1);
   assign st_rd.req.tenant = slot_tenant[fetch_slot];
   assign st_rd.req.slot = slot_job_slot[fetch_slot];
@@ -129,18 +133,24 @@ module bnp_state_prefetch
     if (!rst_n) begin
       fetch_active <= 1'b0;
       fetch_slot   <= 1'b0;
-      fetch_addr   <= '0;
+      fetch_high   <= '0;
+      fetch_low    <= '0;
+      fetch_carry  <= 1'b0;
       fetch_left   <= '0;
       slot_started <= '0;
     end else begin
       if (!fetch_active && (start_head || start_next)) begin
         fetch_active <= 1'b1;
         fetch_slot <= start_head ? head : ~head;
-        fetch_addr <= slot_c_addr[start_head?head : ~head];
+        {fetch_high, fetch_low} <= slot_c_addr[start_head?head : ~head];
+        fetch_carry <= 1'b0;
         fetch_left <= LEFT_W'(slot_cells[start_head?head : ~head]) << 1;
         slot_started[start_head?head : ~head] <= 1'b1;
+      end else if (fetch_carry) begin
+        fetch_high  <= fetch_high + 1'b1;
+        fetch_carry <= 1'b0;
       end else if (fetch_issue) begin
-        fetch_addr <= fetch_addr + (AXI_ADDR_W'(fetch_beats) << BEAT_SHIFT);
+        {fetch_carry, fetch_low} <= {1'b0, fetch_low} + ((ADDR_LOW_W + 1)'(fetch_beats) << BEAT_SHIFT);
         fetch_left <= fetch_left - fetch_beats;
         if ((fetch_left == fetch_beats) || slot_drop[fetch_slot]) begin
           fetch_active <= 1'b0;

@@ -145,7 +145,7 @@ bind bnp_state bnp_state_sva u_state_sva (
     .wr_strb(st_wr.strb),
     .wr_data_last(st_wr.data_last),
     .wr_resp_valid(st_wr.resp_valid),
-    .inflight(u_writer.inflight),
+    .inflight(u_writer.u_issue.inflight),
     .ring_fill(u_writer.ring_fill),
     .seal(u_writer.seal),
     .sealed_pop(u_writer.sealed_pop),

@@ -1,7 +1,7 @@
 // Write side of the state manager. Columns from the cell update are split into the h
 // state, output and cell-record destinations, each a 64-beat ring in which runs of
-// contiguous records are merged into requests of up to 16 beats. Sealed requests go
-// out on the state-write client with up to 16 in flight, and responses are counted per step.
+// contiguous records are merged into requests of up to 16 beats. Sealed runs go to the
+// request side, and their writes are counted per step until the responses are back.
 module bnp_state_writer
   import bnp_pkg::*;
 #(
@@ -44,24 +44,28 @@ module bnp_state_writer
   localparam int BEATS_W = $clog2(MAX_BEATS) + 1;
   localparam int SEALED = 4;
   localparam int SEALED_W = $clog2(SEALED);
-  localparam int DATAQ = 4;
-  localparam int DATAQ_W = $clog2(DATAQ);
-  localparam int INFLIGHT = AXI_MAX_WRITES;
-  localparam int INFLIGHT_W = $clog2(INFLIGHT);
   localparam int PENDING_W = 7;
+  localparam int ADDR_LOW_W = 24;
 
   typedef struct packed {
     logic owner;
-    logic [ROW_W-1:0] start;
+    logic [ADDR_LOW_W-1:0] addr_low;
+    logic addr_carry;
     logic [BEATS_W-1:0] beats;
   } sealed_t;
 
-  typedef struct packed {
-    logic [1:0] dest;
-    logic owner;
-    logic skip;
-    logic [BEATS_W-1:0] beats;
-  } data_job_t;
+  // Column intake: a one-entry hold in front of the column stage keeps col.ready a flop
+  logic hold_valid;
+  logic hold_owner;
+  logic hold_live;
+  logic [ROW_W-1:0] hold_col;
+  logic [DESTS-1:0] hold_dest;
+  logic hold_last;
+  logic [H_W-1:0] hold_h;
+  logic [STREAMS-1:0][CELL_W-1:0] hold_c;
+  logic col_take;
+  logic in_free;
+  logic in_load;
 
   // Column stage
   logic in_valid;
@@ -97,6 +101,8 @@ module bnp_state_writer
   logic [DESTS-1:0] run_owner;
   logic [DESTS-1:0][ROW_W-1:0] run_start;
   logic [DESTS-1:0][BEATS_W-1:0] run_beats;
+  logic [DESTS-1:0][AXI_ADDR_W-1:0] run_base;
+  logic [DESTS-1:0][ADDR_LOW_W:0] run_addr_low;
 
   // Rings
   logic [DESTS-1:0][FILL_W-1:0] ring_tail;
@@ -117,54 +123,15 @@ module bnp_state_writer
   logic [DESTS-1:0][SEALED_W:0] sealed_count;
   logic [DESTS-1:0] sealed_pop;
   logic [DESTS-1:0] sealed_ready;
-  logic [1:0] pick;
-  logic pick_valid;
-  logic [1:0] last_pick;
+  logic [DESTS-1:0] sealed_owner;
+  logic [DESTS-1:0][ADDR_LOW_W-1:0] sealed_addr_low;
+  logic [DESTS-1:0] sealed_addr_carry;
+  logic [DESTS-1:0][BEATS_W-1:0] sealed_beats;
 
-  // Request register
-  logic req_full;
-  logic req_skip;
-  logic [1:0] req_dest;
-  logic req_owner;
-  logic [BEATS_W-1:0] req_beats;
-  logic req_take;
-  logic req_leave;
-  logic req_issue;
-  sealed_t take_run;
-  logic [AXI_ADDR_W-1:0] take_base;
-  logic [AXI_ADDR_W-1:0] take_offset;
-
-  // Data jobs in request order
-  data_job_t data_fifo[DATAQ];
-  logic [DATAQ_W-1:0] data_wr_ptr;
-  logic [DATAQ_W-1:0] data_rd_ptr;
-  logic [DATAQ_W:0] data_count;
-  data_job_t data_head;
-  logic [BEATS_W-1:0] data_beat;
-  logic data_pop;
-  logic data_skip;
-  logic data_read;
-  logic read_valid;
-  logic [1:0] read_dest;
-  logic read_owner;
-  logic read_odd;
-  logic read_last;
-  logic [1:0] skid_count;
-  logic skid_push;
-  logic skid_pop;
-  logic [AXI_DATA_W-1:0] skid_data[2];
-  logic [AXI_STRB_W-1:0] skid_strb[2];
-  logic [1:0] skid_last;
-  logic skid_wr_ptr;
-  logic skid_rd_ptr;
-  logic [AXI_DATA_W-1:0] beat_data;
-  logic [AXI_STRB_W-1:0] beat_strb;
-
-  // Responses
-  logic [INFLIGHT-1:0] resp_owner_fifo;
-  logic [INFLIGHT_W-1:0] resp_wr_ptr;
-  logic [INFLIGHT_W-1:0] resp_rd_ptr;
-  logic [INFLIGHT_W:0] inflight;
+  // Request side
+  logic skip_valid;
+  logic skip_owner;
+  logic resp_valid;
   logic resp_owner;
   logic [QUEUE-1:0][PENDING_W-1:0] slot_pending;
   logic [QUEUE-1:0][PENDING_W-1:0] sealed_now;
@@ -174,13 +141,38 @@ module bnp_state_writer
     assign col_hit[s] = slot_valid[s] && (slot_tag[s] == col.tag);
   end
 
-  assign col.ready = !in_valid || in_done;
+  assign col.ready = !hold_valid;
+  assign col_take  = col.valid && !hold_valid;
+  assign in_free   = !in_valid || in_done;
+  assign in_load   = in_free && (hold_valid || col_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (col_take && !in_free) begin
+      hold_valid <= 1'b1;
+    end else if (in_free) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_take && !in_free) begin
+      hold_owner <= col_hit[1];
+      hold_live <= col_hit != '0;
+      hold_col <= col.col;
+      hold_dest <= {col.wr_c, col.wr_out, col.wr_h};
+      hold_last <= col.last;
+      hold_h <= col.h;
+      hold_c <= col.c;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
       in_phase <= 1'b0;
-    end else if (col.valid && col.ready) begin
+    end else if (in_load) begin
       in_valid <= 1'b1;
       in_phase <= 1'b0;
     end else if (in_done) begin
@@ -191,7 +183,15 @@ module bnp_state_writer
   end
 
   always_ff @(posedge clk) begin
-    if (col.valid && col.ready) begin
+    if (in_load && hold_valid) begin
+      in_owner <= hold_owner;
+      in_live <= hold_live;
+      in_col <= hold_col;
+      in_dest <= hold_dest;
+      in_last <= hold_last;
+      in_h <= hold_h;
+      in_c <= hold_c;
+    end else if (in_load) begin
       in_owner <= col_hit[1];
       in_live <= col_hit != '0;
       in_col <= col.col;
@@ -231,6 +231,17 @@ module bnp_state_writer
         run_beats[d] = open_beats[d] + BEATS_W'(BEATS_PER_COL);
       end
     end
+
+    // Low part of the run's address, carried into the high part at request time
+    if (d == D_H) begin : g_h_base
+      assign run_base[d] = slot_h_addr[run_owner[d]];
+    end else if (d == D_OUT) begin : g_out_base
+      assign run_base[d] = slot_out_addr[run_owner[d]];
+    end else begin : g_c_base
+      assign run_base[d] = slot_c_addr[run_owner[d]];
+    end
+    assign run_addr_low[d] = {1'b0, run_base[d][ADDR_LOW_W-1:0]} +
+        ((ADDR_LOW_W + 1)'(run_start[d]) << ((d == D_C) ? 7 : BEAT_SHIFT));
 
     // Seal when full, at the step's last column, or ahead of a gap
     if (d == D_C) begin : g_c_seal
@@ -281,7 +292,8 @@ module bnp_state_writer
       if (seal[d]) begin
         sealed_fifo[d][sealed_wr_ptr[d]] <= '{
             owner: run_owner[d],
-            start: run_start[d],
+            addr_low: run_addr_low[d][ADDR_LOW_W-1:0],
+            addr_carry: run_addr_low[d][ADDR_LOW_W],
             beats: run_beats[d]
         };
       end
@@ -305,7 +317,10 @@ module bnp_state_writer
     end
 
     assign sealed_ready[d] = (sealed_count[d] != '0);
-    assign ram_read[d] = data_read && (data_head.dest == 2'(d));
+    assign sealed_owner[d] = sealed_fifo[d][sealed_rd_ptr[d]].owner;
+    assign sealed_addr_low[d] = sealed_fifo[d][sealed_rd_ptr[d]].addr_low;
+    assign sealed_addr_carry[d] = sealed_fifo[d][sealed_rd_ptr[d]].addr_carry;
+    assign sealed_beats[d] = sealed_fifo[d][sealed_rd_ptr[d]].beats;
     assign ram_en[d] = ring_write[d] || ram_read[d];
     assign ram_addr[d] = ring_write[d] ? ring_tail[d][RING_W-1:0] : ring_head[d][RING_W-1:0];
   end
@@ -374,218 +389,47 @@ module bnp_state_writer
       .rdata(c_rdata)
   );
 
-  // Pick a sealed run, round robin
-  always_comb begin
-    pick = last_pick;
-    pick_valid = 1'b0;
-    for (int k = 1; k <= DESTS; k++) begin
-      int d;
-      d = int'(last_pick) + k;
-      if (d >= DESTS) begin
-        d = d - DESTS;
-      end
-      if (!pick_valid && sealed_ready[d]) begin
-        pick = 2'(d);
-        pick_valid = 1'b1;
-      end
-    end
-  end
+  // Requests, data beats and responses
+  bnp_state_issue #(
+      .QUEUE(QUEUE),
+      .DESTS(DESTS),
+      .RING_W(RING_W),
+      .BEATS_W(BEATS_W),
+      .ADDR_LOW_W(ADDR_LOW_W),
+      .H_W(H_W),
+      .C_W(C_W)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .st_wr(st_wr),
+      .slot_drop(slot_drop),
+      .slot_tenant(slot_tenant),
+      .slot_job_slot(slot_job_slot),
+      .slot_h_addr(slot_h_addr),
+      .slot_out_addr(slot_out_addr),
+      .slot_c_addr(slot_c_addr),
+      .slot_active_mask(slot_active_mask),
+      .sealed_ready(sealed_ready),
+      .sealed_owner(sealed_owner),
+      .sealed_addr_low(sealed_addr_low),
+      .sealed_addr_carry(sealed_addr_carry),
+      .sealed_beats(sealed_beats),
+      .sealed_pop(sealed_pop),
+      .ring_write(ring_write),
+      .ring_read(ram_read),
+      .ring_head(ring_head),
+      .h_rdata(h_rdata),
+      .out_rdata(out_rdata),
+      .c_rdata(c_rdata),
+      .skip_valid(skip_valid),
+      .skip_owner(skip_owner),
+      .resp_valid(resp_valid),
+      .resp_owner(resp_owner),
+      .write_err_valid(write_err_valid),
+      .write_err(write_err)
+  );
 
-  assign req_leave = req_full && (req_skip ? (data_count != (DATAQ_W + 1)'(DATAQ)) : req_issue);
-  assign req_take  = pick_valid && (!req_full || req_leave);
-
-  for (genvar d = 0; d < DESTS; d++) begin : g_pop
-    assign sealed_pop[d] = req_take && (pick == 2'(d));
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_full  <= 1'b0;
-      last_pick <= 2'(DESTS - 1);
-    end else if (req_take) begin
-      req_full  <= 1'b1;
-      last_pick <= pick;
-    end else if (req_leave) begin
-      req_full <= 1'b0;
-    end
-  end
-
-  // Request address from the destination base and the run's first column
-  assign take_run = sealed_fifo[pick][sealed_rd_ptr[pick]];
-
-  always_comb begin
-    case (pick)
-      2'(D_H):   take_base = slot_h_addr[take_run.owner];
-      2'(D_OUT): take_base = slot_out_addr[take_run.owner];
-      default:   take_base = slot_c_addr[take_run.owner];
-    endcase
-    take_offset = AXI_ADDR_W'(take_run.start) << ((pick == 2'(D_C)) ? 7 : BEAT_SHIFT);
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_take) begin
-      req_skip <= slot_drop[take_run.owner];
-      req_dest <= pick;
-      req_owner <= take_run.owner;
-      req_beats <= take_run.beats;
-      st_wr.req.addr <= take_base + take_offset;
-      st_wr.req.beats_m1 <= AXI_LEN_W'(take_run.beats - 1'b1);
-      st_wr.req.tenant <= slot_tenant[take_run.owner];
-      st_wr.req.slot <= slot_job_slot[take_run.owner];
-      st_wr.req.slot_valid <= 1'b1;
-    end
-  end
-
-  assign st_wr.req_valid = req_full && !req_skip && (inflight != (INFLIGHT_W + 1)'(INFLIGHT)) &&
-                           (data_count != (DATAQ_W + 1)'(DATAQ));
-  assign req_issue = st_wr.req_valid && st_wr.req_ready;
-
-  // Data jobs
-  assign data_head = data_fifo[data_rd_ptr];
-
-  always_ff @(posedge clk) begin
-    if (req_leave) begin
-      data_fifo[data_wr_ptr] <= '{
-          dest: req_dest,
-          owner: req_owner,
-          skip: req_skip,
-          beats: req_beats
-      };
-    end
-  end
-
-  assign data_skip = (data_count != '0) && data_head.skip;
-  assign data_read = (data_count != '0) && !data_head.skip &&
-                     !ring_write[data_head.dest] &&
-                     (2'(skid_count) + 2'(read_valid) - 2'(skid_pop) < 2'd2);
-  assign data_pop = data_skip || (data_read && (data_beat == data_head.beats - 1'b1));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_wr_ptr <= '0;
-      data_rd_ptr <= '0;
-      data_count  <= '0;
-      data_beat   <= '0;
-      ring_head   <= '0;
-    end else begin
-      if (req_leave) begin
-        data_wr_ptr <= data_wr_ptr + 1'b1;
-      end
-      if (data_pop) begin
-        data_rd_ptr <= data_rd_ptr + 1'b1;
-      end
-      data_count <= data_count + (DATAQ_W + 1)'(req_leave) - (DATAQ_W + 1)'(data_pop);
-      if (data_pop) begin
-        data_beat <= '0;
-      end else if (data_read) begin
-        data_beat <= data_beat + 1'b1;
-      end
-      if (data_skip) begin
-        ring_head[data_head.dest] <= ring_head[data_head.dest] + FILL_W'(data_head.beats);
-      end else if (data_read) begin
-        ring_head[data_head.dest] <= ring_head[data_head.dest] + 1'b1;
-      end
-    end
-  end
-
-  // Read in flight, then a two-entry skid towards the client
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid <= 1'b0;
-    end else begin
-      read_valid <= data_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_read) begin
-      read_dest  <= data_head.dest;
-      read_owner <= data_head.owner;
-      read_odd   <= data_beat[0];
-      read_last  <= (data_beat == data_head.beats - 1'b1);
-    end
-  end
-
-  // Beat and strobes: byte s of a column, or bytes 2i and 2i+1 of a cell-record half
-  always_comb begin
-    beat_data = '0;
-    beat_strb = '0;
-    case (read_dest)
-      2'(D_H):   beat_data[H_W-1:0] = h_rdata;
-      2'(D_OUT): beat_data[H_W-1:0] = out_rdata;
-      default:   beat_data[C_W-1:0] = c_rdata;
-    endcase
-    if (read_dest == 2'(D_C)) begin
-      for (int i = 0; i < 32; i++) begin
-        if ((read_odd ? 32 + i : i) < STREAMS) begin
-          beat_strb[2*i]   = slot_active_mask[read_owner][read_odd?32+i : i];
-          beat_strb[2*i+1] = slot_active_mask[read_owner][read_odd?32+i : i];
-        end
-      end
-    end else begin
-      beat_strb[STREAMS-1:0] = slot_active_mask[read_owner];
-    end
-  end
-
-  assign skid_push = read_valid;
-  assign skid_pop  = st_wr.data_valid && st_wr.data_ready;
-
-  always_ff @(posedge clk) begin
-    if (skid_push) begin
-      skid_data[skid_wr_ptr] <= beat_data;
-      skid_strb[skid_wr_ptr] <= beat_strb;
-      skid_last[skid_wr_ptr] <= read_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_count  <= '0;
-      skid_wr_ptr <= 1'b0;
-      skid_rd_ptr <= 1'b0;
-    end else begin
-      if (skid_push) begin
-        skid_wr_ptr <= ~skid_wr_ptr;
-      end
-      if (skid_pop) begin
-        skid_rd_ptr <= ~skid_rd_ptr;
-      end
-      skid_count <= skid_count + 2'(skid_push) - 2'(skid_pop);
-    end
-  end
-
-  assign st_wr.data_valid = (skid_count != '0);
-  assign st_wr.data = skid_data[skid_rd_ptr];
-  assign st_wr.strb = skid_strb[skid_rd_ptr];
-  assign st_wr.data_last = skid_last[skid_rd_ptr];
-
-  // Responses in request order
-  assign resp_owner = resp_owner_fifo[resp_rd_ptr];
-  assign write_err_valid = st_wr.resp_valid && (st_wr.resp_err != DE_OK) && !slot_drop[resp_owner];
   assign write_err_slot = resp_owner;
-  assign write_err = st_wr.resp_err;
-
-  always_ff @(posedge clk) begin
-    if (req_issue) begin
-      resp_owner_fifo[resp_wr_ptr] <= req_owner;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resp_wr_ptr <= '0;
-      resp_rd_ptr <= '0;
-      inflight <= '0;
-    end else begin
-      if (req_issue) begin
-        resp_wr_ptr <= resp_wr_ptr + 1'b1;
-      end
-      if (st_wr.resp_valid) begin
-        resp_rd_ptr <= resp_rd_ptr + 1'b1;
-      end
-      inflight <= inflight + (INFLIGHT_W + 1)'(req_issue) - (INFLIGHT_W + 1)'(st_wr.resp_valid);
-    end
-  end
 
   // Writes per step: sealed runs until their response, or until skipped
   always_comb begin
@@ -606,8 +450,8 @@ module bnp_state_writer
     end else begin
       for (int s = 0; s < QUEUE; s++) begin
         slot_pending[s] <= slot_pending[s] + sealed_now[s] -
-            PENDING_W'(data_skip && (data_head.owner == 1'(s))) -
-            PENDING_W'(st_wr.resp_valid && (resp_owner == 1'(s)));
+            PENDING_W'(skip_valid && (skip_owner == 1'(s))) -
+            PENDING_W'(resp_valid && (resp_owner == 1'(s)));
         if (in_done && in_live && in_last && (in_owner == 1'(s))) begin
           slot_last_seen[s] <= 1'b1;
         end
@@ -620,6 +464,7 @@ module bnp_state_writer
 
   for (genvar s = 0; s < QUEUE; s++) begin : g_idle
     assign slot_write_idle[s] = (slot_pending[s] == '0) &&
+                                !(hold_valid && hold_live && (hold_owner == 1'(s))) &&
                                 !(in_valid && in_live && (in_owner == 1'(s))) &&
                                 !(open_valid[D_H] && (open_owner[D_H] == 1'(s))) &&
                                 !(open_valid[D_OUT] && (open_owner[D_OUT] == 1'(s))) &&

@@ -24,6 +24,7 @@ rtl/bnp_ram_1r1w.sv
 rtl/bnp_opbuf.sv
 rtl/bnp_state.sv
 rtl/bnp_state_prefetch.sv
+rtl/bnp_state_issue.sv
 rtl/bnp_state_writer.sv
 rtl/bnp_act_table.sv
 rtl/bnp_act_fn.sv
