@@ -2,7 +2,9 @@
 // Each tenant has a finish tag F and the scheduler a virtual time V, compared by
 // their difference modulo 2^48. The start tag max(F, V) of every candidate goes
 // through a registered 16-to-1 tree that picks the smallest start, then the
-// smaller finish, then round-robin order after the last tenant dispatched.
+// smaller finish, then round-robin order after the last tenant dispatched. Every
+// tree level takes two stages, the tag halves are compared in the first and the
+// winner is chosen in the second.
 module bnp_sched_fair
   import bnp_pkg::*;
 #(
@@ -47,7 +49,8 @@ module bnp_sched_fair
 );
 
   localparam int TREE_LEVELS = $clog2(TENANTS);
-  localparam int STAGES = FRONT_STAGES + 1 + TREE_LEVELS;
+  localparam int STAGES = FRONT_STAGES + 1 + 2 * TREE_LEVELS;
+  localparam int LOW_W = VTIME_W / 2;
 
   typedef struct packed {
     logic cand;
@@ -60,6 +63,20 @@ module bnp_sched_fair
     logic [TENANT_W-1:0] order;
   } node_t;
 
+  // Tag comparison in halves: the top bit differs, the middle and low parts compare
+  typedef struct packed {
+    logic top_diff;
+    logic mid_less;
+    logic mid_equal;
+    logic low_less;
+    logic low_equal;
+  } split_t;
+
+  typedef struct packed {
+    split_t start;
+    split_t finish;
+  } compare_t;
+
   logic [TENANT_W-1:0] last_tenant;
   logic [TENANTS-1:0] last_slot;
   logic [STAGES-1:0] stage_valid;
@@ -67,6 +84,9 @@ module bnp_sched_fair
 
   node_t leaf[TENANTS];
   node_t leaf_q[TENANTS];
+  node_t pair_a_q[TREE_LEVELS][TENANTS/2];
+  node_t pair_b_q[TREE_LEVELS][TENANTS/2];
+  compare_t pair_q[TREE_LEVELS][TENANTS/2];
   node_t tree_q[TREE_LEVELS][TENANTS/2];
 
   // a before b in modulo-2^48 order
@@ -74,17 +94,39 @@ module bnp_sched_fair
     return a[VTIME_W-1] ^ b[VTIME_W-1] ^ (a[VTIME_W-2:0] < b[VTIME_W-2:0]);
   endfunction
 
-  function automatic node_t better(input node_t a, input node_t b);
+  function automatic split_t split_compare(input logic [VTIME_W-1:0] a,
+                                           input logic [VTIME_W-1:0] b);
+    split_t result;
+    result.top_diff  = a[VTIME_W-1] ^ b[VTIME_W-1];
+    result.mid_less  = a[VTIME_W-2:LOW_W] < b[VTIME_W-2:LOW_W];
+    result.mid_equal = a[VTIME_W-2:LOW_W] == b[VTIME_W-2:LOW_W];
+    result.low_less  = a[LOW_W-1:0] < b[LOW_W-1:0];
+    result.low_equal = a[LOW_W-1:0] == b[LOW_W-1:0];
+    return result;
+  endfunction
+
+  // Before and equal, from the compared halves
+  function automatic logic [1:0] split_order(input split_t c);
+    return {
+      c.top_diff ^ (c.mid_less || (c.mid_equal && c.low_less)),
+      !c.top_diff && c.mid_equal && c.low_equal
+    };
+  endfunction
+
+  function automatic node_t better(input node_t a, input node_t b, input compare_t c);
     logic a_first;
+    logic [1:0] start_order;
+    logic [1:0] finish_order;
     if (!b.cand) begin
       return a;
     end
     if (!a.cand) begin
       return b;
     end
-    a_first = vtime_before(a.start, b.start) ||
-        ((a.start == b.start) &&
-         (vtime_before(a.finish, b.finish) || ((a.finish == b.finish) && (a.order < b.order))));
+    start_order = split_order(c.start);
+    finish_order = split_order(c.finish);
+    a_first = start_order[1] ||
+        (start_order[0] && (finish_order[1] || (finish_order[0] && (a.order < b.order))));
     return a_first ? a : b;
   endfunction
 
@@ -162,21 +204,29 @@ module bnp_sched_fair
     assign candidate[t] = leaf_q[t].cand;
   end
 
-  // Comparison tree, one level per stage
+  // Comparison tree, two stages per level
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int level = 0; level < TREE_LEVELS; level++) begin
         for (int i = 0; i < TENANTS / 2; i++) begin
-          tree_q[level][i] <= '0;
+          pair_a_q[level][i] <= '0;
+          pair_b_q[level][i] <= '0;
+          pair_q[level][i]   <= '0;
+          tree_q[level][i]   <= '0;
         end
       end
     end else begin
-      for (int i = 0; i < TENANTS / 2; i++) begin
-        tree_q[0][i] <= better(leaf_q[2*i], leaf_q[2*i+1]);
-      end
-      for (int level = 1; level < TREE_LEVELS; level++) begin
+      for (int level = 0; level < TREE_LEVELS; level++) begin
         for (int i = 0; i < (TENANTS >> (level + 1)); i++) begin
-          tree_q[level][i] <= better(tree_q[level-1][2*i], tree_q[level-1][2*i+1]);
+          node_t a;
+          node_t b;
+          a = (level == 0) ? leaf_q[2*i] : tree_q[level-1][2*i];
+          b = (level == 0) ? leaf_q[2*i+1] : tree_q[level-1][2*i+1];
+          pair_a_q[level][i] <= a;
+          pair_b_q[level][i] <= b;
+          pair_q[level][i].start <= split_compare(a.start, b.start);
+          pair_q[level][i].finish <= split_compare(a.finish, b.finish);
+          tree_q[level][i] <= better(pair_a_q[level][i], pair_b_q[level][i], pair_q[level][i]);
         end
       end
     end

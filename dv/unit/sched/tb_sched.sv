@@ -1097,8 +1097,13 @@ module tb_sched;
     repeat (30000) @(posedge clk);
     check_shares("fair 8:4:2:2", first, 40, 16'h000F, 16'h000F, weights, 1'b0);
 
-    // A rate-limited fifth tenant leaves the ratio of the others alone
+    // A rate-limited fifth tenant leaves the ratio of the others alone. Tenant 4 may
+    // still owe service from the random phase, so a tenant reset first sets its F to V
+    // and the phase does not depend on how far V has come since.
     phase_name = "rate";
+    ctrl.clear[4] <= 1'b1;
+    @(posedge clk);
+    ctrl.clear[4] <= 1'b0;
     set_tenant(4, 8, MAX_TENANT_JOBS, 1, 2, 8, 16, 0, 0);
     tenant_limited[4] = 1'b1;
     bucket_rate[4] = 256 * 8;
