@@ -45,6 +45,8 @@ module bnp_fetch_layer
   localparam int WPROD_W = ROW_W + KSUM_W;
   localparam int CPROD_W = ROW_W + KCOUNT_W;
   localparam int WBYTES_W = WPROD_W + 2;
+  localparam int ADDR_LOW_W = 32;
+  localparam int ADDR_HIGH_W = AXI_ADDR_W - ADDR_LOW_W;
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
@@ -151,6 +153,12 @@ module bnp_fetch_layer
   logic [WBYTES_W-1:0] s4_wbytes_proj;
   logic [STEP_BYTES_W-1:0] s4_io_bytes;
   logic [ROW_W:0] s4_rows_sum;
+  logic [ADDR_HIGH_W-1:0] s4_h_high;
+  logic [ADDR_LOW_W:0] s4_h_low;
+  logic [ADDR_HIGH_W-1:0] s4_out_high;
+  logic [ADDR_LOW_W:0] s4_out_low;
+  logic [AXI_ADDR_W-1:0] s4_h_base;
+  logic [AXI_ADDR_W-1:0] s4_out_base;
 
   // Stage 5
   logic s5_valid;
@@ -159,6 +167,7 @@ module bnp_fetch_layer
   layer_entry_t s5_entry;
   logic [STEP_BYTES_W-1:0] s5_weight_bytes;
   logic [STEP_BYTES_W-1:0] s5_other_bytes;
+  logic [ADDR_LOW_W:0] s5_c_low;
 
   function automatic logic [KCOUNT_W-1:0] kcount(input logic [K_W-1:0] k);
     logic [K_W-1:0] groups;
@@ -368,7 +377,7 @@ module bnp_fetch_layer
     s3_cell_recs <= s2_cell_recs;
   end
 
-  // Stage 4: weight bytes, charge, h base and output base
+  // Stage 4: weight bytes, charge, and the low parts of the h and output bases
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s4_valid <= 1'b0;
@@ -382,11 +391,16 @@ module bnp_fetch_layer
     s4_write <= s3_write;
     s4_entry <= s3_entry;
     s4_entry.charge <= CHARGE_W'(s3_charge_gate) + CHARGE_W'(s3_charge_proj);
-    s4_entry.h_base <= ctx_state[s3_tag.ctx] + (AXI_ADDR_W'(s3_state_off) << BEAT_SHIFT);
+    s4_h_high <= ctx_state[s3_tag.ctx][AXI_ADDR_W-1:ADDR_LOW_W];
+    s4_h_low <= {1'b0, ctx_state[s3_tag.ctx][ADDR_LOW_W-1:0]} +
+        ((ADDR_LOW_W + 1)'(s3_state_off) << BEAT_SHIFT);
     if (s3_tag.last) begin
-      s4_entry.out_base <= ctx_output[s3_tag.ctx];
+      s4_out_high <= ctx_output[s3_tag.ctx][AXI_ADDR_W-1:ADDR_LOW_W];
+      s4_out_low  <= {1'b0, ctx_output[s3_tag.ctx][ADDR_LOW_W-1:0]};
     end else begin
-      s4_entry.out_base <= ctx_scratch[s3_tag.ctx] + (AXI_ADDR_W'(s3_scratch_off) << BEAT_SHIFT);
+      s4_out_high <= ctx_scratch[s3_tag.ctx][AXI_ADDR_W-1:ADDR_LOW_W];
+      s4_out_low <= {1'b0, ctx_scratch[s3_tag.ctx][ADDR_LOW_W-1:0]} +
+          ((ADDR_LOW_W + 1)'(s3_scratch_off) << BEAT_SHIFT);
     end
     s4_wbytes_gate <= weight_bytes(s3_wprod_gate, s3_entry.gate_fmt);
     s4_wbytes_proj <= weight_bytes(s3_wprod_proj, s3_entry.proj_fmt);
@@ -395,7 +409,13 @@ module bnp_fetch_layer
     s4_rows_sum <= s3_rows_sum;
   end
 
-  // Stage 5: c base, input base and partial byte sums
+  // Carries into the high parts of the bases
+  assign s4_h_base = {s4_h_high + ADDR_HIGH_W'(s4_h_low[ADDR_LOW_W]), s4_h_low[ADDR_LOW_W-1:0]};
+  assign s4_out_base = {
+    s4_out_high + ADDR_HIGH_W'(s4_out_low[ADDR_LOW_W]), s4_out_low[ADDR_LOW_W-1:0]
+  };
+
+  // Stage 5: h and output bases, low part of the c base, input base and partial byte sums
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -408,7 +428,10 @@ module bnp_fetch_layer
     s5_tag <= s4_tag;
     s5_write <= s4_write;
     s5_entry <= s4_entry;
-    s5_entry.c_base <= s4_entry.h_base + (AXI_ADDR_W'(s4_entry.rec_width) << BEAT_SHIFT);
+    s5_entry.h_base <= s4_h_base;
+    s5_entry.out_base <= s4_out_base;
+    s5_c_low <= {1'b0, s4_h_low[ADDR_LOW_W-1:0]} +
+        ((ADDR_LOW_W + 1)'(s4_entry.rec_width) << BEAT_SHIFT);
     s5_entry.x_base <= ctx_prev_out[s4_tag.ctx];
     s5_weight_bytes <= STEP_BYTES_W'(s4_wbytes_gate) + STEP_BYTES_W'(s4_wbytes_proj);
     s5_other_bytes <= (STEP_BYTES_W'(s4_rows_sum) << 3) + s4_io_bytes;
@@ -428,6 +451,10 @@ module bnp_fetch_layer
   always_ff @(posedge clk) begin
     write_addr <= {ctx_jslot[s5_tag.ctx], s5_tag.layer};
     write_entry <= s5_entry;
+    write_entry.c_base <= {
+      s5_entry.h_base[AXI_ADDR_W-1:ADDR_LOW_W] + ADDR_HIGH_W'(s5_c_low[ADDR_LOW_W]),
+      s5_c_low[ADDR_LOW_W-1:0]
+    };
     write_entry.step_bytes <= s5_weight_bytes + s5_other_bytes;
     if (ctx_failed[s5_tag.ctx]) begin
       end_result <= ctx_fail[s5_tag.ctx];
@@ -469,7 +496,7 @@ module bnp_fetch_layer
       ctx_prev_width[launch_ctx] <= out_width;
     end
     if (s4_valid) begin
-      ctx_prev_out[s4_tag.ctx] <= s4_entry.out_base;
+      ctx_prev_out[s4_tag.ctx] <= s4_out_base;
     end
     if (job_valid) begin
       ctx_frames[job_ctx] <= job_frames;

@@ -18,6 +18,7 @@ module bnp_job_fetch
 );
   localparam int SOURCES = CONTEXTS + TENANTS;
   localparam int SOURCE_W = $clog2(SOURCES);
+  localparam int ADDR_LOW_W = 24;
 
   typedef enum logic [3:0] {
     CS_IDLE,
@@ -39,6 +40,7 @@ module bnp_job_fetch
   logic [CONTEXTS-1:0][SLOT_W-1:0] ctx_slot;
   logic [CONTEXTS-1:0][JSLOT_W-1:0] ctx_jslot;
   logic [CONTEXTS-1:0][AXI_ADDR_W-1:0] ctx_addr;
+  logic [CONTEXTS-1:0] ctx_carry;
   logic [CONTEXTS-1:0][AXI_LEN_W-1:0] ctx_beats_m1;
   job_info_t [CONTEXTS-1:0] ctx_info;
   fetch_result_t [CONTEXTS-1:0] ctx_result;
@@ -64,7 +66,7 @@ module bnp_job_fetch
   logic take_now;
   logic take_valid;
   logic [TENANT_W-1:0] take_tenant;
-  logic [AXI_ADDR_W-1:0] entry_addr;
+  logic [ADDR_LOW_W:0] entry_low;
 
   // Descriptor read requests and beat routing
   logic [CONTEXTS-1:0] req_request;
@@ -159,8 +161,10 @@ module bnp_job_fetch
     take_tenant <= pick_tenant;
   end
 
-  // The entry address is latched once, so a doorbell during the fetch changes nothing
-  assign entry_addr = ring.base[take_tenant] + (AXI_ADDR_W'(ring.head[take_tenant]) << BEAT_SHIFT);
+  // The entry address is latched once, so a doorbell during the fetch changes nothing.
+  // Context addresses keep a carry into the high part, which is added at request time.
+  assign entry_low = {1'b0, ring.base[take_tenant][ADDR_LOW_W-1:0]} +
+      ((ADDR_LOW_W + 1)'(ring.head[take_tenant]) << BEAT_SHIFT);
 
   assign ring.take_valid = take_valid;
   assign ring.take_tenant = take_tenant;
@@ -200,7 +204,10 @@ module bnp_job_fetch
 
   always_ff @(posedge clk) begin
     if (req_load) begin
-      req.addr <= ctx_addr[req_ctx];
+      req.addr <= {
+        ctx_addr[req_ctx][AXI_ADDR_W-1:ADDR_LOW_W] + (AXI_ADDR_W - ADDR_LOW_W)'(ctx_carry[req_ctx]),
+        ctx_addr[req_ctx][ADDR_LOW_W-1:0]
+      };
       req.beats_m1 <= ctx_beats_m1[req_ctx];
       req.tenant <= ctx_tenant[req_ctx];
       req.slot <= ctx_slot[req_ctx];
@@ -373,11 +380,13 @@ module bnp_job_fetch
         ctx_slot[c]   <= pick_slot;
       end
       if (ctx_state[c] == CS_ADDR) begin
-        ctx_addr[c] <= entry_addr;
+        ctx_addr[c] <= {ring.base[take_tenant][AXI_ADDR_W-1:ADDR_LOW_W], entry_low[ADDR_LOW_W-1:0]};
+        ctx_carry[c] <= entry_low[ADDR_LOW_W];
         ctx_beats_m1[c] <= '0;
       end
       if (job_valid && job_result.ctx == CTX_W'(c)) begin
         ctx_addr[c] <= job_fields.model_ptr;
+        ctx_carry[c] <= 1'b0;
         ctx_beats_m1[c] <= '0;
         ctx_result[c] <= job_result;
         ctx_info[c].job_id <= job_fields.job_id;
@@ -388,7 +397,8 @@ module bnp_job_fetch
         ctx_info[c].reset_mask <= job_fields.reset_mask;
       end
       if (model_valid && model_result.ctx == CTX_W'(c)) begin
-        ctx_addr[c] <= ctx_addr[c] + AXI_ADDR_W'(MODEL_HDR_BYTES);
+        {ctx_carry[c], ctx_addr[c][ADDR_LOW_W-1:0]} <= {1'b0, ctx_addr[c][ADDR_LOW_W-1:0]} +
+            (ADDR_LOW_W + 1)'(MODEL_HDR_BYTES);
         ctx_beats_m1[c] <= AXI_LEN_W'({model_layers, 1'b0} - 1'b1);
         ctx_result[c] <= model_result;
         ctx_info[c].layers <= model_layers;

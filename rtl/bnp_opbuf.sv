@@ -27,6 +27,7 @@ module bnp_opbuf
   // A load behind the running step keeps one request in flight. A memory that serves
   // ready IDs in turn would give a wider prefetch the beats the running weights need.
   localparam int PREFETCH_REQS = 1;
+  localparam int ADDR_LOW_W = 24;
 
   typedef struct packed {
     logic queue_slot;
@@ -78,7 +79,9 @@ module bnp_opbuf
   logic loader_slot;
   logic loader_half;
   logic loader_is_h;
-  logic [AXI_ADDR_W-1:0] loader_addr;
+  logic [AXI_ADDR_W-1:ADDR_LOW_W] loader_high;
+  logic [ADDR_LOW_W-1:0] loader_low;
+  logic loader_carry;
   logic [DIM_W-1:0] loader_left;
   logic [COL_W-1:0] loader_col;
   logic [DIM_W-1:0] loader_beats;
@@ -201,8 +204,9 @@ module bnp_opbuf
 
   assign req_limit = ((loader_slot != head) && !slot_drop[head]) ? REQ_CNT_W'(PREFETCH_REQS) :
       REQ_CNT_W'(REQS);
-  assign op_rd.req_valid = loader_active && (req_count < req_limit);
-  assign op_rd.req.addr = loader_addr;
+  // A carry out of the low address part takes one cycle without a request
+  assign op_rd.req_valid = loader_active && !loader_carry && (req_count < req_limit);
+  assign op_rd.req.addr = {loader_high, loader_low};
   assign op_rd.req.beats_m1 = AXI_LEN_W'(loader_beats - 1'b1);
   assign op_rd.req.tenant = slot_tenant[loader_slot];
   assign op_rd.req.slot = slot_job_slot[loader_slot];
@@ -215,7 +219,9 @@ module bnp_opbuf
       loader_slot <= 1'b0;
       loader_half <= 1'b0;
       loader_is_h <= 1'b0;
-      loader_addr <= '0;
+      loader_high <= '0;
+      loader_low <= '0;
+      loader_carry <= 1'b0;
       loader_left <= '0;
       loader_col <= '0;
     end else if (start_now) begin
@@ -223,19 +229,24 @@ module bnp_opbuf
       loader_slot <= start_slot;
       loader_half <= start_half;
       loader_is_h <= 1'b0;
-      loader_addr <= slot_x_addr[start_slot];
+      {loader_high, loader_low} <= slot_x_addr[start_slot];
+      loader_carry <= 1'b0;
       loader_left <= slot_in_width[start_slot];
       loader_col <= '0;
+    end else if (loader_carry) begin
+      loader_high  <= loader_high + 1'b1;
+      loader_carry <= 1'b0;
     end else if (loader_issue) begin
       loader_col <= loader_col + COL_W'(loader_beats);
       if (loader_final || slot_drop[loader_slot]) begin
         loader_active <= 1'b0;
       end else if (loader_phase_end) begin
         loader_is_h <= 1'b1;
-        loader_addr <= slot_h_addr[loader_slot];
+        {loader_high, loader_low} <= slot_h_addr[loader_slot];
         loader_left <= slot_rec_width[loader_slot];
       end else begin
-        loader_addr <= loader_addr + (AXI_ADDR_W'(loader_beats) << BEAT_SHIFT);
+        {loader_carry, loader_low} <= {1'b0, loader_low} +
+            ((ADDR_LOW_W + 1)'(loader_beats) << BEAT_SHIFT);
         loader_left <= loader_left - loader_beats;
       end
     end
