@@ -28,6 +28,7 @@ module bnp_host_cpl
   localparam int GRANULE_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int LANE_W_CPL = $clog2(BEAT_BYTES / CPL_BYTES);
   localparam int REC_W = 8 * CPL_BYTES;
+  localparam int GRANULE_LOW_W = 16;
 
   typedef logic [RING_IDX_W-1:0] index_t;
 
@@ -66,11 +67,13 @@ module bnp_host_cpl
     end
   end
 
-  // Address stage
+  // Address stage, with the low part of the ring address added at intake
   logic stage_valid;
   logic [TENANT_W-1:0] stage_tenant;
-  index_t stage_index;
+  logic [LANE_W_CPL-1:0] stage_lane;
   cpl_rec_t stage_rec;
+  logic [GRANULE_W-1:GRANULE_LOW_W] stage_high;
+  logic [GRANULE_LOW_W:0] stage_low;
   entry_t stage_entry;
 
   always_ff @(posedge clk) begin
@@ -84,15 +87,21 @@ module bnp_host_cpl
   always_ff @(posedge clk) begin
     if (accept) begin
       stage_tenant <= cpl.tenant;
-      stage_index <= index_now;
+      stage_lane <= index_now[LANE_W_CPL-1:0];
       stage_rec <= cpl.rec;
+      stage_high <= cring_base[cpl.tenant][AXI_ADDR_W-1:BEAT_SHIFT+GRANULE_LOW_W];
+      stage_low <= {1'b0, cring_base[cpl.tenant][BEAT_SHIFT+GRANULE_LOW_W-1:BEAT_SHIFT]} +
+          (GRANULE_LOW_W + 1)'(index_now[RING_IDX_W-1:LANE_W_CPL]);
     end
   end
 
   assign stage_entry = '{
           tenant: stage_tenant,
-          granule: cring_base[stage_tenant] + GRANULE_W'(stage_index[RING_IDX_W-1:LANE_W_CPL]),
-          lane: stage_index[LANE_W_CPL-1:0],
+          granule: {
+            stage_high + (GRANULE_W - GRANULE_LOW_W)'(stage_low[GRANULE_LOW_W]),
+            stage_low[GRANULE_LOW_W-1:0]
+          },
+          lane: stage_lane,
           rec: stage_rec
       };
 
