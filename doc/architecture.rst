@@ -149,7 +149,9 @@ client, zeroes the streams in the zero mask, and hands them over one chunk at a
 time. It merges the step's columns into 16-beat bursts per destination (h state,
 output, cell records), masks inactive streams with ``WSTRB`` and flushes every
 buffer at the end of the step. It reports the step done when the last write
-response is in.
+response is in. A one-column hold register sits in front of the merge stage, so the
+column ``ready`` toward the cell update is a flop and the cell update may send the
+next column while the merge stage waits for ring room.
 
 Operand-half allocation
 =======================
@@ -189,8 +191,11 @@ bit. Within a job the ready step with the smallest ``l + t`` goes first (higher
 layer on a tie), and a tenant's two slots alternate. Across tenants the scheduler
 runs start-time fair queueing with a finish tag per tenant and a virtual time (see
 the interface specification, section Scheduling). A pick compares 16 start tags in
-a pipelined tree and may take a few cycles. It happens while the previous step runs,
-so it costs no array time.
+a pipelined tree of four levels. Each level takes two stages, so that no stage
+holds more than a 24-bit comparison. The first stage compares the upper and lower
+halves of the tags, and the second combines the results and picks the winner. With
+the board's two stages a pick passes 11 registers after a dispatch. It happens while
+the previous step runs, so it costs no array time.
 
 Fair queueing replaced the deficit round robin of the first plan. Under that plan a
 tenant that gained work started above every deficit, so tenants with short jobs that
@@ -222,6 +227,46 @@ block reset alone it finishes every write burst whose address was accepted with
 ``WSTRB`` zero, so the interconnect is never left owed beats. The quiet period that
 follows drops late R and B responses. A reset that also asserts ``axi_rst_n`` has
 cleared the memory side as well, so no quiet period follows it.
+
+Wide arithmetic
+===============
+
+At the slow corner a 32-bit add takes about 1.1 ns of the 2.5 ns cycle, so no
+pipeline stage holds more than one add of that size. Addresses are 40 bits wide, and
+every address add in the control path is split into a low part, whose carry is
+registered, and an increment of the high part one stage later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - add
+     - split
+   * - operand buffer loader, state prefetch
+     - next request address
+     - 24-bit low part, a carry costs one cycle without a request
+   * - state writer
+     - ring run start to address
+     - 24-bit low part when the run is sealed, high part when it is taken
+   * - job fetcher
+     - ring entry and model header addresses
+     - 24-bit low part in the context, high part when the request is loaded
+   * - layer pipeline
+     - h, output and c bases
+     - 32-bit low parts in stages 4 and 5, high parts one stage later
+   * - completion writer
+     - ring record address
+     - 16-bit granule low part at intake, high part in the address stage
+   * - scheduler step build
+     - x and output addresses, finish tag
+     - 32-bit and 24-bit low parts, high parts one stage later
+
+The token bucket level keeps its one-cycle update, so a take still shows in
+``bucket_ok`` two cycles after it. Its 48-bit sums are instead built from 24-bit halves. The
+three operands of the refill (level, rate and the negated spend) go through one row
+of full adders, and the upper half is added for both values of the lower half's
+carry and picked by it. The comparison with the refill headroom is made on the halves
+in the same way.
 
 Budgets
 =======
