@@ -32,6 +32,11 @@ module bnp_state_sva
     input logic [2:0] sealed_pop,
     input logic [2:0][2:0] sealed_count,
 
+    input logic col_valid,
+    input logic col_ready,
+    input logic col_hold_valid,
+    input logic col_stage_free,
+
     input logic cstate_valid,
     input logic cstate_ready,
     input logic [TAG_W-1:0] cstate_tag,
@@ -93,6 +98,16 @@ module bnp_state_sva
   a_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) inflight <= 5'd16);
 
+  // Column intake: the hold register takes a column the stage cannot, and empties
+  // into the stage as soon as it is free
+  a_col_hold_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   col_hold_valid && col_stage_free |=> !col_hold_valid);
+
+  a_col_hold_fills :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   col_valid && col_ready && !col_stage_free |=> col_hold_valid);
+
   a_resp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wr_resp_valid |-> inflight != '0);
 
@@ -150,6 +165,10 @@ bind bnp_state bnp_state_sva u_state_sva (
     .seal(u_writer.seal),
     .sealed_pop(u_writer.sealed_pop),
     .sealed_count(u_writer.sealed_count),
+    .col_valid(col.valid),
+    .col_ready(col.ready),
+    .col_hold_valid(u_writer.hold_valid),
+    .col_stage_free(u_writer.in_free),
     .cstate_valid(cstate.valid),
     .cstate_ready(cstate.ready),
     .cstate_tag(cstate.tag),
