@@ -36,7 +36,6 @@ module bnp_wdec
       {AXI_DATA_W{1'b1}} << (W4_FLAG_LSB + W4_GROUPS_PER_BEAT);
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
     logic [TENANT_W-1:0] tenant;
     logic [SLOT_W-1:0] slot;
     layer_type_e ltype;
@@ -75,18 +74,23 @@ module bnp_wdec
   } check_t;
 
   // Command queue
-  entry_t entry[2];
+  entry_t cmd_entry;
+  entry_t [1:0] entry;
+  logic [1:0][TAG_W-1:0] entry_tag;
   logic [1:0] valid;
+  logic [1:0] drop;
   logic head;
-  status_e status[2];
   logic [1:0] unpacked;
-  logic [1:0] finished;
+  logic [1:0] finish;
+  logic [1:0] idle;
+  logic [1:0] error_valid;
+  status_e [1:0] error_status;
   logic [1:0][WUSED_W-1:0] wbuf_unread;
   logic [1:0][BUSED_W-1:0] bbuf_unread;
 
   logic push;
   logic push_index;
-  logic pop;
+  logic unused_pop;
   logic [1:0] kill_hit;
   logic [1:0] stop;
   logic [1:0] pipe_holds;
@@ -188,37 +192,51 @@ module bnp_wdec
   logic out_load;
 
   // Queue bookkeeping
-  assign step.cmd_ready = !(valid[0] && valid[1]);
-  assign push = step.cmd_valid;
-  assign push_index = valid[head] ? !head : head;
+  assign cmd_entry = '{
+          tenant: step.cmd.tenant,
+          slot: step.cmd.slot,
+          ltype: step.cmd.ltype,
+          gate_fmt: step.cmd.gate_fmt,
+          proj_fmt: step.cmd.proj_fmt,
+          in_width: step.cmd.in_width,
+          rec_width: step.cmd.rec_width,
+          cells: step.cmd.cells,
+          proj: step.cmd.proj,
+          gate_rows: step.cmd.gate_rows,
+          k_x: step.cmd.k_x,
+          k_h: step.cmd.k_h,
+          k_p: step.cmd.k_p,
+          gate_wptr: step.cmd.gate_wptr,
+          gate_bptr: step.cmd.gate_bptr,
+          proj_wptr: step.cmd.proj_wptr,
+          proj_bptr: step.cmd.proj_bptr
+      };
+
+  bnp_step_queue #(
+      .payload_t(entry_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_entry),
+      .finish(finish),
+      .idle(idle),
+      .error_valid(error_valid),
+      .error_status(error_status),
+      .head(head),
+      .push(push),
+      .push_index(push_index),
+      .pop(unused_pop),
+      .entry_valid(valid),
+      .entry_tag(entry_tag),
+      .entry_payload(entry),
+      .entry_drop(drop),
+      .kill_hit(kill_hit)
+  );
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      kill_hit[e] = valid[e] && step.kill_valid && (step.kill_tag == entry[e].tag);
-      stop[e] = valid[e] && ((status[e] != ST_OK) || kill_hit[e]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      entry[push_index].tag <= step.cmd.tag;
-      entry[push_index].tenant <= step.cmd.tenant;
-      entry[push_index].slot <= step.cmd.slot;
-      entry[push_index].ltype <= step.cmd.ltype;
-      entry[push_index].gate_fmt <= step.cmd.gate_fmt;
-      entry[push_index].proj_fmt <= step.cmd.proj_fmt;
-      entry[push_index].in_width <= step.cmd.in_width;
-      entry[push_index].rec_width <= step.cmd.rec_width;
-      entry[push_index].cells <= step.cmd.cells;
-      entry[push_index].proj <= step.cmd.proj;
-      entry[push_index].gate_rows <= step.cmd.gate_rows;
-      entry[push_index].k_x <= step.cmd.k_x;
-      entry[push_index].k_h <= step.cmd.k_h;
-      entry[push_index].k_p <= step.cmd.k_p;
-      entry[push_index].gate_wptr <= step.cmd.gate_wptr;
-      entry[push_index].gate_bptr <= step.cmd.gate_bptr;
-      entry[push_index].proj_wptr <= step.cmd.proj_wptr;
-      entry[push_index].proj_bptr <= step.cmd.proj_bptr;
+      stop[e] = valid[e] && (drop[e] || kill_hit[e]);
     end
   end
 
@@ -448,7 +466,7 @@ module bnp_wdec
       un_pick = !head;
     end
     un_active = (un_state == UN_IDLE) ? un_pick : un_index;
-    skip = ((un_state != UN_IDLE) || un_pick_valid) && (status[un_active] != ST_OK);
+    skip = ((un_state != UN_IDLE) || un_pick_valid) && drop[un_active];
     skip_index = un_active;
   end
 
@@ -500,12 +518,12 @@ module bnp_wdec
       end
     end
 
-    extracted.group.tag = entry[un_index].tag;
+    extracted.group.tag = entry_tag[un_index];
     extracted.group.phase = un_matrix ? PH_PROJ : PH_GATE;
     extracted.group.part = (un_matrix || (un_in_row < un_x_groups)) ? PART_X : PART_H;
     extracted.group.sor = un_in_row == '0;
     extracted.group.eor = un_eor;
-    extracted.group.row.tag = entry[un_index].tag;
+    extracted.group.row.tag = entry_tag[un_index];
     extracted.group.row.kind = un_kind;
     extracted.group.row.gate = un_gate;
     extracted.group.row.index = (un_kind == RK_GATE) ? un_cell : un_row;
@@ -673,49 +691,33 @@ module bnp_wdec
     end
   end
 
-  // Done report in command order. A stopped step is reported before its outstanding
-  // beats return, and the issuers discard those beats as they arrive.
-  assign pop = valid[head] && (finished[head] ||
-      ((status[head] != ST_OK) && unpacked[head] && !pipe_holds[head]));
+  // Unit events per entry. A stopped step is reported before its outstanding beats
+  // return, and the issuers discard those beats as they arrive.
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      finish[e] = out_valid && grp.ready && out_final && (out_index == 1'(e));
+      idle[e] = unpacked[e] && !pipe_holds[e];
+      error_valid[e] = 1'b1;
+      if (wgt_fault && (wgt_index == 1'(e))) begin
+        error_status[e] = (wgt_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
+      end else if (bias_fault && (bias_index == 1'(e))) begin
+        error_status[e] = (bias_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
+      end else if (chk_valid && chk_error && (chk.index == 1'(e))) begin
+        error_status[e] = ST_FORMAT;
+      end else begin
+        error_valid[e]  = 1'b0;
+        error_status[e] = ST_OK;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid <= '0;
-      head <= 1'b0;
-      status[0] <= ST_OK;
-      status[1] <= ST_OK;
       unpacked <= '0;
-      finished <= '0;
       wbuf_unread <= '0;
       bbuf_unread <= '0;
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
     end else begin
-      step.done_valid <= pop;
-      if (pop) begin
-        step.done_tag <= entry[head].tag;
-        step.done_status <= status[head];
-        valid[head] <= 1'b0;
-        head <= !head;
-      end
-
       for (int e = 0; e < 2; e++) begin
-        if (status[e] == ST_OK) begin
-          if (kill_hit[e]) begin
-            status[e] <= ST_ABORTED;
-          end else if (wgt_fault && (wgt_index == 1'(e))) begin
-            status[e] <= (wgt_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-          end else if (bias_fault && (bias_index == 1'(e))) begin
-            status[e] <= (bias_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-          end else if (chk_valid && chk_error && (chk.index == 1'(e))) begin
-            status[e] <= ST_FORMAT;
-          end
-        end
-
-        if (out_valid && grp.ready && out_final && (out_index == 1'(e))) begin
-          finished[e] <= 1'b1;
-        end
         if ((un_state == UN_RUN) && extract && un_matrix_end && un_final_matrix &&
             (un_index == 1'(e))) begin
           unpacked[e] <= 1'b1;
@@ -733,10 +735,7 @@ module bnp_wdec
       end
 
       if (push) begin
-        valid[push_index] <= 1'b1;
-        status[push_index] <= ST_OK;
         unpacked[push_index] <= 1'b0;
-        finished[push_index] <= 1'b0;
       end
     end
   end

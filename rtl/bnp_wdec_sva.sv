@@ -4,12 +4,6 @@ module bnp_wdec_sva
 (
     input logic clk,
     input logic rst_n,
-    input logic cmd_valid,
-    input logic cmd_ready,
-    input logic done_valid,
-    input logic pop,
-    input logic [1:0] valid,
-    input logic head,
     input logic wgt_req_valid,
     input logic wgt_req_ready,
     input dma_req_t wgt_req,
@@ -35,14 +29,6 @@ module bnp_wdec_sva
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
-
-  // Step handshake
-  a_cmd_room :
-  assert property (cmd_valid |-> cmd_ready);
-  a_pop_valid :
-  assert property (pop |-> valid[head]);
-  a_done_pulse :
-  assert property (done_valid |=> !done_valid || $past(pop));
 
   // DMA requests hold until taken, and beats only return for requests in flight
   a_wgt_req_hold :
@@ -89,12 +75,6 @@ endmodule
 bind bnp_wdec bnp_wdec_sva u_wdec_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .cmd_valid(step.cmd_valid),
-    .cmd_ready(step.cmd_ready),
-    .done_valid(step.done_valid),
-    .pop(pop),
-    .valid(valid),
-    .head(head),
     .wgt_req_valid(wgt_rd.req_valid),
     .wgt_req_ready(wgt_rd.req_ready),
     .wgt_req(wgt_rd.req),
