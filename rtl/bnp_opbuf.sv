@@ -38,6 +38,19 @@ module bnp_opbuf
   } load_req_t;
 
   // Command queue
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [SLOT_W-1:0] job_slot;
+    layer_type_e ltype;
+    logic [DIM_W-1:0] in_width;
+    logic [DIM_W-1:0] rec_width;
+    logic [AXI_ADDR_W-1:0] x_addr;
+    logic [AXI_ADDR_W-1:0] h_addr;
+    logic [STREAMS-1:0] zero_mask;
+  } slot_cmd_t;
+
+  slot_cmd_t cmd_fields;
+  slot_cmd_t [QUEUE-1:0] slot_cmd;
   logic [QUEUE-1:0] slot_valid;
   logic [QUEUE-1:0][TAG_W-1:0] slot_tag;
   logic [QUEUE-1:0][TENANT_W-1:0] slot_tenant;
@@ -62,16 +75,16 @@ module bnp_opbuf
   logic [QUEUE-1:0] slot_proj_seen;
   logic [QUEUE-1:0] slot_gate_fin;
   logic [QUEUE-1:0] slot_proj_fin;
-  logic [QUEUE-1:0] slot_killed;
-  logic [QUEUE-1:0] slot_failed;
-  status_e slot_status[QUEUE];
   logic [QUEUE-1:0][REQ_CNT_W-1:0] slot_pending;
   logic [QUEUE-1:0] slot_drop;
+  logic [QUEUE-1:0] slot_finish;
+  logic [QUEUE-1:0] slot_idle;
+  logic [QUEUE-1:0] slot_error;
+  status_e [QUEUE-1:0] slot_error_status;
 
   logic head;
   logic next;
   logic tail;
-  logic [1:0] count;
 
   // Loader
   logic loader_active;
@@ -135,10 +148,8 @@ module bnp_opbuf
   logic proj_end_hit;
 
   // Done and kill
-  logic done_ok;
-  logic done_drop;
   logic done_now;
-  logic [QUEUE-1:0] kill_hit;
+  logic [QUEUE-1:0] unused_kill_hit;
   logic push;
 
   // Bank ports
@@ -154,12 +165,16 @@ module bnp_opbuf
   logic [LANES-1:0][BANK_W-1:0] read_data_q;
 
   assign next = ~head;
-  assign tail = (count == 2'd0) ? head : next;
-  assign push = step.cmd_valid;
 
-  for (genvar s = 0; s < QUEUE; s++) begin : g_drop
-    assign slot_drop[s] = slot_killed[s] | slot_failed[s];
-    assign kill_hit[s]  = step.kill_valid && slot_valid[s] && (slot_tag[s] == step.kill_tag);
+  for (genvar s = 0; s < QUEUE; s++) begin : g_slot_cmd
+    assign slot_tenant[s] = slot_cmd[s].tenant;
+    assign slot_job_slot[s] = slot_cmd[s].job_slot;
+    assign slot_ltype[s] = slot_cmd[s].ltype;
+    assign slot_in_width[s] = slot_cmd[s].in_width;
+    assign slot_rec_width[s] = slot_cmd[s].rec_width;
+    assign slot_x_addr[s] = slot_cmd[s].x_addr;
+    assign slot_h_addr[s] = slot_cmd[s].h_addr;
+    assign slot_zero_mask[s] = slot_cmd[s].zero_mask;
   end
 
   // Halves in use
@@ -345,66 +360,58 @@ module bnp_opbuf
     end
   end
 
-  // Done reports in command order from the head
-  assign done_ok = slot_valid[head] && !slot_drop[head] && slot_gate_fin[head] &&
-                   ((slot_ltype[head] != LT_PLSTM) || slot_proj_fin[head]);
-  assign done_drop = slot_valid[head] && slot_drop[head] && (slot_pending[head] == '0) &&
-                     !(loader_active && (loader_slot == head)) &&
-                     !(land_valid && (land_slot == head)) && (gate_release == '0) &&
-                     (proj_release == '0);
-  assign done_now = done_ok || done_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
-    end else begin
-      step.done_valid <= done_now;
-      step.done_tag   <= slot_tag[head];
-      if (done_ok) begin
-        step.done_status <= ST_OK;
-      end else if (slot_failed[head]) begin
-        step.done_status <= slot_status[head];
-      end else begin
-        step.done_status <= ST_ABORTED;
-      end
+  // Done reports in command order from the head. A dropped step is reported once its
+  // requests are back and its half releases have passed.
+  always_comb begin
+    for (int s = 0; s < QUEUE; s++) begin
+      slot_finish[s] = slot_gate_fin[s] && ((slot_ltype[s] != LT_PLSTM) || slot_proj_fin[s]);
+      slot_idle[s] = (slot_pending[s] == '0) && !(loader_active && (loader_slot == 1'(s))) &&
+          !(land_valid && (land_slot == 1'(s))) && (gate_release == '0) && (proj_release == '0);
+      slot_error[s] = op_rd.beat_valid && (op_rd.beat_err != DE_OK) &&
+          (req_head.queue_slot == 1'(s));
+      slot_error_status[s] = (op_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
     end
   end
 
-  assign step.cmd_ready = (count != 2'd2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head  <= 1'b0;
-      count <= '0;
-    end else begin
-      if (done_now) begin
-        head <= next;
-      end
-      count <= count + 2'(push) - 2'(done_now);
-    end
+  // Command fields, with no recurrent columns for an FC step
+  always_comb begin
+    cmd_fields = '{
+        tenant: step.cmd.tenant,
+        job_slot: step.cmd.slot,
+        ltype: step.cmd.ltype,
+        in_width: step.cmd.in_width,
+        rec_width: (step.cmd.ltype == LT_FC) ? '0 : step.cmd.rec_width,
+        x_addr: step.cmd.x_addr,
+        h_addr: step.cmd.h_addr,
+        zero_mask: step.cmd.zero_mask
+    };
   end
 
-  // Command fields
-  always_ff @(posedge clk) begin
-    if (push) begin
-      slot_tag[tail] <= step.cmd.tag;
-      slot_tenant[tail] <= step.cmd.tenant;
-      slot_job_slot[tail] <= step.cmd.slot;
-      slot_ltype[tail] <= step.cmd.ltype;
-      slot_in_width[tail] <= step.cmd.in_width;
-      slot_rec_width[tail] <= (step.cmd.ltype == LT_FC) ? '0 : step.cmd.rec_width;
-      slot_x_addr[tail] <= step.cmd.x_addr;
-      slot_h_addr[tail] <= step.cmd.h_addr;
-      slot_zero_mask[tail] <= step.cmd.zero_mask;
-    end
-  end
+  bnp_step_queue #(
+      .payload_t(slot_cmd_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_fields),
+      .finish(slot_finish),
+      .idle(slot_idle),
+      .error_valid(slot_error),
+      .error_status(slot_error_status),
+      .head(head),
+      .push(push),
+      .push_index(tail),
+      .pop(done_now),
+      .entry_valid(slot_valid),
+      .entry_tag(slot_tag),
+      .entry_payload(slot_cmd),
+      .entry_drop(slot_drop),
+      .kill_hit(unused_kill_hit)
+  );
 
   // Per-step control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid <= '0;
       slot_started <= '0;
       slot_loaded <= '0;
       slot_xh_held <= '0;
@@ -417,24 +424,8 @@ module bnp_opbuf
       slot_proj_seen <= '0;
       slot_gate_fin <= '0;
       slot_proj_fin <= '0;
-      slot_killed <= '0;
-      slot_failed <= '0;
       slot_pending <= '0;
-      for (int s = 0; s < QUEUE; s++) begin
-        slot_status[s] <= ST_OK;
-      end
     end else begin
-      // Kills and DMA errors
-      for (int s = 0; s < QUEUE; s++) begin
-        if (kill_hit[s]) begin
-          slot_killed[s] <= 1'b1;
-        end
-      end
-      if (op_rd.beat_valid && (op_rd.beat_err != DE_OK) && !slot_drop[req_head.queue_slot]) begin
-        slot_failed[req_head.queue_slot] <= 1'b1;
-        slot_status[req_head.queue_slot] <= (op_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-      end
-
       // Outstanding requests per step
       for (int s = 0; s < QUEUE; s++) begin
         slot_pending[s] <= slot_pending[s] +
@@ -479,12 +470,10 @@ module bnp_opbuf
       // Retire the head, then take the new command. A dropped step frees its halves only
       // here, at least a cycle after its kill, so a read issued with the kill has left the RAM.
       if (done_now) begin
-        slot_valid[head]   <= 1'b0;
         slot_xh_held[head] <= 1'b0;
         slot_m_held[head]  <= 1'b0;
       end
       if (push) begin
-        slot_valid[tail] <= 1'b1;
         slot_started[tail] <= 1'b0;
         slot_loaded[tail] <= 1'b0;
         slot_xh_held[tail] <= 1'b0;
@@ -495,9 +484,6 @@ module bnp_opbuf
         slot_proj_seen[tail] <= 1'b0;
         slot_gate_fin[tail] <= 1'b0;
         slot_proj_fin[tail] <= 1'b0;
-        slot_killed[tail] <= step.kill_valid && (step.kill_tag == step.cmd.tag);
-        slot_failed[tail] <= 1'b0;
-        slot_status[tail] <= ST_OK;
       end
     end
   end

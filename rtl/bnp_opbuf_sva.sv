@@ -8,9 +8,6 @@ module bnp_opbuf_sva
 ) (
     input logic clk,
     input logic rst_n,
-    input logic cmd_valid,
-    input logic cmd_ready,
-    input logic [1:0] count,
     input logic [1:0] slot_valid,
     input logic [1:0] slot_xh_held,
     input logic [1:0] slot_xh_half,
@@ -47,13 +44,7 @@ module bnp_opbuf_sva
     input logic [TAG_W-1:0] mwr_tag
 );
 
-  // Queue and request bookkeeping
-  a_cmd_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_ready);
-
-  a_queue_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2);
-
+  // Request bookkeeping
   a_req_count :
   assert property (@(posedge clk) disable iff (!rst_n) req_count <= REQ_CNT_W'(REQS));
 
@@ -134,9 +125,6 @@ bind bnp_opbuf bnp_opbuf_sva #(
 ) u_opbuf_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .cmd_valid(step.cmd_valid),
-    .cmd_ready(step.cmd_ready),
-    .count(count),
     .slot_valid(slot_valid),
     .slot_xh_held(slot_xh_held),
     .slot_xh_half(slot_xh_half),
