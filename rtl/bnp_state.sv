@@ -16,6 +16,19 @@ module bnp_state
   localparam int QUEUE = 2;
 
   // Command queue
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [SLOT_W-1:0] job_slot;
+    logic [DIM_W-1:0] cells;
+    logic [AXI_ADDR_W-1:0] h_addr;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic [AXI_ADDR_W-1:0] c_addr;
+    logic [STREAMS-1:0] active_mask;
+    logic [STREAMS-1:0] zero_mask;
+  } slot_cmd_t;
+
+  slot_cmd_t cmd_fields;
+  slot_cmd_t [QUEUE-1:0] slot_cmd;
   logic [QUEUE-1:0] slot_valid;
   logic [QUEUE-1:0] slot_new;
   logic [QUEUE-1:0][TAG_W-1:0] slot_tag;
@@ -27,14 +40,12 @@ module bnp_state
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_c_addr;
   logic [QUEUE-1:0][STREAMS-1:0] slot_active_mask;
   logic [QUEUE-1:0][STREAMS-1:0] slot_zero_mask;
-  logic [QUEUE-1:0] slot_killed;
-  logic [QUEUE-1:0] slot_failed;
-  status_e slot_status[QUEUE];
   logic [QUEUE-1:0] slot_drop;
+  logic [QUEUE-1:0] unused_kill_hit;
   logic head;
   logic tail;
-  logic [1:0] count;
   logic push;
+  logic unused_pop;
 
   // Unit status
   logic read_err_valid;
@@ -47,99 +58,75 @@ module bnp_state
   logic [QUEUE-1:0] slot_read_idle;
   logic [QUEUE-1:0] slot_last_seen;
   logic [QUEUE-1:0] slot_write_idle;
-  logic done_ok;
-  logic done_drop;
-  logic done_now;
-
-  assign push = step.cmd_valid;
-  assign tail = (count == 2'd0) ? head : ~head;
-  assign step.cmd_ready = (count != 2'd2);
+  logic [QUEUE-1:0] slot_finish;
+  logic [QUEUE-1:0] slot_idle;
+  logic [QUEUE-1:0] slot_error;
+  status_e [QUEUE-1:0] slot_error_status;
 
   for (genvar s = 0; s < QUEUE; s++) begin : g_slot
-    assign slot_drop[s] = slot_killed[s] | slot_failed[s];
-    assign slot_new[s]  = push && (tail == 1'(s));
+    assign slot_new[s] = push && (tail == 1'(s));
+    assign slot_tenant[s] = slot_cmd[s].tenant;
+    assign slot_job_slot[s] = slot_cmd[s].job_slot;
+    assign slot_cells[s] = slot_cmd[s].cells;
+    assign slot_h_addr[s] = slot_cmd[s].h_addr;
+    assign slot_out_addr[s] = slot_cmd[s].out_addr;
+    assign slot_c_addr[s] = slot_cmd[s].c_addr;
+    assign slot_active_mask[s] = slot_cmd[s].active_mask;
+    assign slot_zero_mask[s] = slot_cmd[s].zero_mask;
   end
 
   // Cell records exist only for LSTM, projected LSTM and GRU steps
-  always_ff @(posedge clk) begin
-    if (push) begin
-      slot_tag[tail] <= step.cmd.tag;
-      slot_tenant[tail] <= step.cmd.tenant;
-      slot_job_slot[tail] <= step.cmd.slot;
-      slot_cells[tail] <= (step.cmd.ltype == LT_FC) ? '0 : step.cmd.cells;
-      slot_h_addr[tail] <= step.cmd.h_addr;
-      slot_out_addr[tail] <= step.cmd.out_addr;
-      slot_c_addr[tail] <= step.cmd.c_addr;
-      slot_active_mask[tail] <= step.cmd.active_mask;
-      slot_zero_mask[tail] <= step.cmd.zero_mask;
-    end
+  always_comb begin
+    cmd_fields = '{
+        tenant: step.cmd.tenant,
+        job_slot: step.cmd.slot,
+        cells: (step.cmd.ltype == LT_FC) ? '0 : step.cmd.cells,
+        h_addr: step.cmd.h_addr,
+        out_addr: step.cmd.out_addr,
+        c_addr: step.cmd.c_addr,
+        active_mask: step.cmd.active_mask,
+        zero_mask: step.cmd.zero_mask
+    };
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid  <= '0;
-      slot_killed <= '0;
-      slot_failed <= '0;
-      for (int s = 0; s < QUEUE; s++) begin
-        slot_status[s] <= ST_OK;
-      end
-      head  <= 1'b0;
-      count <= '0;
-    end else begin
-      // Kills, then the first own error of a step
-      for (int s = 0; s < QUEUE; s++) begin
-        if (step.kill_valid && slot_valid[s] && (slot_tag[s] == step.kill_tag)) begin
-          slot_killed[s] <= 1'b1;
-        end
-      end
-      if (write_err_valid && !slot_drop[write_err_slot]) begin
-        slot_failed[write_err_slot] <= 1'b1;
-        slot_status[write_err_slot] <= (write_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-      end
-      if (read_err_valid && !slot_drop[read_err_slot]) begin
-        slot_failed[read_err_slot] <= 1'b1;
-        slot_status[read_err_slot] <= (read_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-      end
-
-      if (done_now) begin
-        slot_valid[head] <= 1'b0;
-        head <= ~head;
-      end
-      if (push) begin
-        slot_valid[tail]  <= 1'b1;
-        slot_killed[tail] <= step.kill_valid && (step.kill_tag == step.cmd.tag);
-        slot_failed[tail] <= 1'b0;
-        slot_status[tail] <= ST_OK;
-      end
-      count <= count + 2'(push) - 2'(done_now);
-    end
-  end
-
-  // Done in command order
-  assign done_ok = slot_valid[head] && !slot_drop[head] && slot_last_seen[head] &&
-                   slot_write_idle[head] && slot_read_idle[head] &&
-                   (slot_served[head] || (slot_cells[head] == '0));
-  assign done_drop = slot_valid[head] && slot_drop[head] && slot_write_idle[head] &&
-                     slot_read_idle[head];
-  assign done_now = done_ok || done_drop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
-    end else begin
-      step.done_valid <= done_now;
-      step.done_tag   <= slot_tag[head];
-      if (done_ok) begin
-        step.done_status <= ST_OK;
-      end else if (slot_failed[head]) begin
-        step.done_status <= slot_status[head];
+  // Done in command order, judged at the head. A read error wins over a write error of
+  // the same step in the same cycle.
+  always_comb begin
+    for (int s = 0; s < QUEUE; s++) begin
+      slot_finish[s] = (head == 1'(s)) && slot_last_seen[s] && slot_write_idle[s] &&
+          slot_read_idle[s] && (slot_served[s] || (slot_cells[s] == '0));
+      slot_idle[s] = slot_write_idle[s] && slot_read_idle[s];
+      slot_error[s] = (read_err_valid && (read_err_slot == 1'(s))) ||
+          (write_err_valid && (write_err_slot == 1'(s)));
+      if (read_err_valid && (read_err_slot == 1'(s))) begin
+        slot_error_status[s] = (read_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
       end else begin
-        step.done_status <= ST_ABORTED;
+        slot_error_status[s] = (write_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
       end
     end
   end
+
+  bnp_step_queue #(
+      .payload_t(slot_cmd_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_fields),
+      .finish(slot_finish),
+      .idle(slot_idle),
+      .error_valid(slot_error),
+      .error_status(slot_error_status),
+      .head(head),
+      .push(push),
+      .push_index(tail),
+      .pop(unused_pop),
+      .entry_valid(slot_valid),
+      .entry_tag(slot_tag),
+      .entry_payload(slot_cmd),
+      .entry_drop(slot_drop),
+      .kill_hit(unused_kill_hit)
+  );
 
   bnp_state_prefetch #(
       .QUEUE(QUEUE)

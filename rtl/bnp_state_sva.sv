@@ -4,10 +4,6 @@ module bnp_state_sva
 (
     input logic clk,
     input logic rst_n,
-    input logic cmd_valid,
-    input logic cmd_ready,
-    input logic done_valid,
-    input logic [1:0] count,
 
     input logic rd_req_valid,
     input logic rd_req_ready,
@@ -42,13 +38,6 @@ module bnp_state_sva
 
   // Only the first record beat is kept when it covers every stream
   localparam int KEEP_SHIFT = (STREAMS > 32) ? 0 : 1;
-
-  // Step queue
-  a_cmd_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd_ready);
-
-  a_done_has_step :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(count) != '0);
 
   // Cell-record reads: room reserved for every beat requested
   a_rd_req_held :
@@ -125,10 +114,6 @@ endmodule
 bind bnp_state bnp_state_sva u_state_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .cmd_valid(step.cmd_valid),
-    .cmd_ready(step.cmd_ready),
-    .done_valid(step.done_valid),
-    .count(count),
     .rd_req_valid(st_rd.req_valid),
     .rd_req_ready(st_rd.req_ready),
     .rd_req(st_rd.req),
