@@ -1,11 +1,11 @@
 // Weight decoder. It requests the weight groups and biases of up to two queued steps
-// through its two DMA clients, keeps the weight beats in a banked 256-beat buffer
-// and the bias beats in a small flop buffer, and unpacks one group per cycle towards
-// the MAC array. Every group is checked against the row format before it leaves, and
-// a step that fails, gets a DMA error or is killed is dropped from the buffers by
-// jumping the read pointers over its remaining beats.
+// through its two DMA clients, keeps the weight beats in a banked 256-beat buffer and
+// the bias beats in a small flop buffer, and feeds the unpacker, which sends one
+// checked group per cycle to the MAC array. A step that fails, gets a DMA error or is
+// killed is dropped from the buffers by jumping the read pointers over its beats.
 module bnp_wdec
   import bnp_pkg::*;
+  import bnp_wdec_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,55 +23,9 @@ module bnp_wdec
   localparam int BPTR_W = $clog2(BBUF_BEATS);
   localparam int BUSED_W = $clog2(BBUF_BEATS + 1);
   localparam int BSLOT_W = $clog2(BIAS_ROWS_PER_BEAT);
-  localparam int W8_GROUP_W = LANES * W8_ENTRY_W;
-  localparam int W4_GROUP_W = LANES * W4_ENTRY_W;
-  localparam int W4_FLAG_LSB = AXI_DATA_W - W4_FLAG_BITS;
-  localparam int GPB_W = $clog2(W4_GROUPS_PER_BEAT + 1);
-  localparam int GIR_W = K_W;
   // A third beat slot hides the cycle a read loses to a write into the same bank
   localparam int BEAT_SLOTS = 3;
   localparam int BEAT_CNT_W = $clog2(BEAT_SLOTS + 1);
-  localparam int HLIM_W = DIM_W + 1;
-  localparam logic [AXI_DATA_W-1:0] W4_RESERVED =
-      {AXI_DATA_W{1'b1}} << (W4_FLAG_LSB + W4_GROUPS_PER_BEAT);
-
-  typedef struct packed {
-    logic [TENANT_W-1:0] tenant;
-    logic [SLOT_W-1:0] slot;
-    layer_type_e ltype;
-    wfmt_e gate_fmt;
-    wfmt_e proj_fmt;
-    logic [DIM_W-1:0] in_width;
-    logic [DIM_W-1:0] rec_width;
-    logic [DIM_W-1:0] cells;
-    logic [DIM_W-1:0] proj;
-    logic [ROW_W-1:0] gate_rows;
-    logic [K_W-1:0] k_x;
-    logic [K_W-1:0] k_h;
-    logic [K_W-1:0] k_p;
-    logic [AXI_ADDR_W-1:0] gate_wptr;
-    logic [AXI_ADDR_W-1:0] gate_bptr;
-    logic [AXI_ADDR_W-1:0] proj_wptr;
-    logic [AXI_ADDR_W-1:0] proj_bptr;
-  } entry_t;
-
-  typedef enum logic [1:0] {
-    UN_IDLE,
-    UN_SETUP,
-    UN_RUN
-  } unpack_state_e;
-
-  // Unpacked group before its checks
-  typedef struct packed {
-    logic index;
-    logic final_group;
-    logic flag;
-    logic reserved;
-    logic [DIM_W-1:0] x_limit;
-    logic [DIM_W-1:0] h_first;
-    logic [HLIM_W-1:0] h_limit;
-    wgroup_t group;
-  } check_t;
 
   // Command queue
   entry_t cmd_entry;
@@ -146,50 +100,21 @@ module bnp_wdec
   logic bias_release;
 
   // Unpacker
-  unpack_state_e un_state;
   logic un_index;
-  logic un_matrix;
-  logic un_pick_valid;
-  logic un_pick;
-  logic un_active;
   logic skip;
   logic skip_index;
-  wfmt_e un_fmt;
-  row_kind_e un_kind;
-  logic un_final_matrix;
-  logic [ROW_W-1:0] un_row;
-  logic [ROW_W-1:0] un_last_row;
-  logic [1:0] un_gate;
-  logic [1:0] un_last_gate;
-  logic [ROW_W-1:0] un_cell;
-  logic [GIR_W-1:0] un_in_row;
-  logic [GIR_W-1:0] un_row_groups;
-  logic [GIR_W-1:0] un_x_groups;
-  logic [GPB_W-1:0] un_in_beat;
-  logic [DIM_W-1:0] un_x_limit;
-  logic [DIM_W-1:0] un_h_first;
-  logic [HLIM_W-1:0] un_h_limit;
   logic un_eor;
   logic un_matrix_end;
-  logic un_beat_end;
+  logic un_step_end;
   logic extract;
-  logic [GPB_W-1:0] un_beat_groups;
-  logic [W8_GROUP_W-1:0] raw8;
-  logic [W4_GROUP_W-1:0] raw4;
-  check_t extracted;
-
-  // Check stage and output register
+  logic [1:0] bias_ready;
+  logic [2*ACC_W-1:0] bias_word;
   logic chk_valid;
-  check_t chk;
   logic chk_error;
-  logic chk_free;
-  logic [LANES-1:0] col_bad;
+  logic chk_index;
   logic out_valid;
   logic out_index;
   logic out_final;
-  wgroup_t out_group;
-  logic out_free;
-  logic out_load;
 
   // Queue bookkeeping
   assign cmd_entry = '{
@@ -455,239 +380,49 @@ module bnp_wdec
     end
   end
 
-  // Unpacker entry, skipping a stopped step whole
-  always_comb begin
-    un_pick_valid = 1'b0;
-    un_pick = head;
-    if (valid[head] && !unpacked[head]) begin
-      un_pick_valid = 1'b1;
-    end else if (valid[!head] && !unpacked[!head]) begin
-      un_pick_valid = 1'b1;
-      un_pick = !head;
-    end
-    un_active = (un_state == UN_IDLE) ? un_pick : un_index;
-    skip = ((un_state != UN_IDLE) || un_pick_valid) && drop[un_active];
-    skip_index = un_active;
+  // Bias of the current row
+  assign bias_word = bias_mem[bbuf_rd][bias_slot];
+  for (genvar e = 0; e < 2; e++) begin : g_bias_ready
+    assign bias_ready[e] = bbuf_unread[e] != '0;
   end
 
-  // Group extraction
-  assign un_beat_groups = (un_fmt == WF_INT4) ? GPB_W'(W4_GROUPS_PER_BEAT) :
-      GPB_W'(W8_GROUPS_PER_BEAT);
-  assign un_eor = (un_in_row + 1'b1) == un_row_groups;
-  assign un_matrix_end = un_eor && (un_row == un_last_row);
-  assign un_beat_end = ((un_in_beat + 1'b1) == un_beat_groups) || un_matrix_end;
-  assign extract = (un_state == UN_RUN) && !stop[un_index] && beat_valid[0] && chk_free &&
-      (!un_eor || (bbuf_unread[un_index] != '0));
-  assign beat_pop = extract && un_beat_end;
-
-  always_comb begin
-    raw8 = '0;
-    raw4 = '0;
-    for (int g = 0; g < W8_GROUPS_PER_BEAT; g++) begin
-      if (un_in_beat == GPB_W'(g)) begin
-        raw8 = beat_data[0][g*W8_GROUP_W+:W8_GROUP_W];
-      end
-    end
-    for (int g = 0; g < W4_GROUPS_PER_BEAT; g++) begin
-      if (un_in_beat == GPB_W'(g)) begin
-        raw4 = beat_data[0][g*W4_GROUP_W+:W4_GROUP_W];
-      end
-    end
-
-    extracted = '0;
-    extracted.index = un_index;
-    extracted.final_group = un_matrix_end && un_final_matrix;
-    extracted.x_limit = un_x_limit;
-    extracted.h_first = un_h_first;
-    extracted.h_limit = un_h_limit;
-    if (un_fmt == WF_INT4) begin
-      extracted.flag = beat_data[0][W4_FLAG_LSB+32'(un_in_beat)];
-      extracted.reserved = |(beat_data[0] & W4_RESERVED);
-      for (int j = 0; j < LANES; j++) begin
-        extracted.group.weight[j] = W8_W'($signed(raw4[j*W4_ENTRY_W+:W4_W]));
-        extracted.group.offset[j] = raw4[j*W4_ENTRY_W+W4_W+:OFFSET_W];
-      end
-    end else begin
-      extracted.flag = raw8[15];
-      for (int j = 0; j < LANES; j++) begin
-        extracted.group.weight[j] = raw8[j*W8_ENTRY_W+:W8_W];
-        extracted.group.offset[j] = raw8[j*W8_ENTRY_W+W8_W+:OFFSET_W];
-        if (raw8[j*W8_ENTRY_W+14] || ((j != 0) && raw8[j*W8_ENTRY_W+15])) begin
-          extracted.reserved = 1'b1;
-        end
-      end
-    end
-
-    extracted.group.tag = entry_tag[un_index];
-    extracted.group.phase = un_matrix ? PH_PROJ : PH_GATE;
-    extracted.group.part = (un_matrix || (un_in_row < un_x_groups)) ? PART_X : PART_H;
-    extracted.group.sor = un_in_row == '0;
-    extracted.group.eor = un_eor;
-    extracted.group.row.tag = entry_tag[un_index];
-    extracted.group.row.kind = un_kind;
-    extracted.group.row.gate = un_gate;
-    extracted.group.row.index = (un_kind == RK_GATE) ? un_cell : un_row;
-    extracted.group.row.last = un_row == un_last_row;
-    if (un_eor) begin
-      extracted.group.bias_x = bias_mem[bbuf_rd][bias_slot][ACC_W-1:0];
-      extracted.group.bias_h = bias_mem[bbuf_rd][bias_slot][2*ACC_W-1:ACC_W];
-    end
-  end
-
-  // Unpacker state machine
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      un_state <= UN_IDLE;
-      un_index <= 1'b0;
-      un_matrix <= 1'b0;
-      un_fmt <= WF_INT8;
-      un_kind <= RK_GATE;
-      un_final_matrix <= 1'b0;
-      un_row <= '0;
-      un_last_row <= '0;
-      un_gate <= '0;
-      un_last_gate <= '0;
-      un_cell <= '0;
-      un_in_row <= '0;
-      un_row_groups <= '0;
-      un_x_groups <= '0;
-      un_in_beat <= '0;
-      un_x_limit <= '0;
-      un_h_first <= '0;
-      un_h_limit <= '0;
-    end else if (skip) begin
-      un_state <= UN_IDLE;
-    end else begin
-      case (un_state)
-        UN_IDLE: begin
-          if (un_pick_valid) begin
-            un_index  <= un_pick;
-            un_matrix <= 1'b0;
-            un_state  <= UN_SETUP;
-          end
-        end
-
-        UN_SETUP: begin
-          un_row <= '0;
-          un_gate <= '0;
-          un_cell <= '0;
-          un_in_row <= '0;
-          un_in_beat <= '0;
-          un_h_first <= entry[un_index].in_width;
-          un_h_limit <= HLIM_W'(entry[un_index].in_width) + HLIM_W'(entry[un_index].rec_width);
-          if (un_matrix) begin
-            un_fmt <= entry[un_index].proj_fmt;
-            un_kind <= RK_PROJ;
-            un_final_matrix <= 1'b1;
-            un_last_row <= ROW_W'(entry[un_index].proj) - 1'b1;
-            un_last_gate <= 2'd0;
-            un_row_groups <= entry[un_index].k_p >> LANE_W;
-            un_x_groups <= entry[un_index].k_p >> LANE_W;
-            un_x_limit <= entry[un_index].cells;
-          end else begin
-            un_fmt <= entry[un_index].gate_fmt;
-            un_kind <= (entry[un_index].ltype == LT_FC) ? RK_FC : RK_GATE;
-            un_final_matrix <= entry[un_index].ltype != LT_PLSTM;
-            un_last_row <= entry[un_index].gate_rows - 1'b1;
-            case (entry[un_index].ltype)
-              LT_LSTM, LT_PLSTM: un_last_gate <= 2'd3;
-              LT_GRU: un_last_gate <= 2'd2;
-              default: un_last_gate <= 2'd0;
-            endcase
-            un_row_groups <= (entry[un_index].k_x + entry[un_index].k_h) >> LANE_W;
-            un_x_groups <= entry[un_index].k_x >> LANE_W;
-            un_x_limit <= entry[un_index].in_width;
-          end
-          un_state <= UN_RUN;
-        end
-
-        UN_RUN: begin
-          if (extract) begin
-            un_in_beat <= un_beat_end ? '0 : un_in_beat + 1'b1;
-            if (un_eor) begin
-              un_in_row <= '0;
-              un_row <= un_row + 1'b1;
-              if (un_gate == un_last_gate) begin
-                un_gate <= '0;
-                un_cell <= un_cell + 1'b1;
-              end else begin
-                un_gate <= un_gate + 1'b1;
-              end
-            end else begin
-              un_in_row <= un_in_row + 1'b1;
-            end
-            if (un_matrix_end) begin
-              if (!un_final_matrix) begin
-                un_matrix <= 1'b1;
-                un_state  <= UN_SETUP;
-              end else begin
-                un_state <= UN_IDLE;
-              end
-            end
-          end
-        end
-
-        default: un_state <= UN_IDLE;
-      endcase
-    end
-  end
-
-  // Row format checks
-  always_comb begin
-    for (int j = 0; j < LANES; j++) begin
-      logic [HLIM_W-1:0] column;
-      column = HLIM_W'({chk.group.offset[j], LANE_W'(j)});
-      if (chk.group.part == PART_X) begin
-        col_bad[j] = column >= HLIM_W'(chk.x_limit);
-      end else begin
-        col_bad[j] = (column < HLIM_W'(chk.h_first)) || (column >= chk.h_limit);
-      end
-    end
-    chk_error = (chk.flag != chk.group.eor) || chk.reserved || (|col_bad);
-  end
-
-  assign out_free = !out_valid || grp.ready || stop[out_index];
-  assign out_load = chk_valid && !chk_error && !stop[chk.index] && out_free;
-  assign chk_free = !chk_valid || out_free || chk_error || stop[chk.index];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chk_valid <= 1'b0;
-      out_valid <= 1'b0;
-      out_index <= 1'b0;
-      out_final <= 1'b0;
-    end else begin
-      if (chk_free) begin
-        chk_valid <= extract;
-      end
-      if (out_load) begin
-        out_valid <= 1'b1;
-        out_index <= chk.index;
-        out_final <= chk.final_group;
-      end else if (out_free) begin
-        out_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (chk_free && extract) begin
-      chk <= extracted;
-    end
-    if (out_load) begin
-      out_group <= chk.group;
-    end
-  end
-
-  assign grp.valid = out_valid;
-  assign grp.group = out_group;
+  bnp_wdec_unpack u_unpack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(valid),
+      .head(head),
+      .entry(entry),
+      .entry_tag(entry_tag),
+      .unpacked(unpacked),
+      .drop(drop),
+      .stop(stop),
+      .beat_valid(beat_valid[0]),
+      .beat_data(beat_data[0]),
+      .beat_pop(beat_pop),
+      .bias_ready(bias_ready),
+      .bias_word(bias_word),
+      .extract(extract),
+      .un_index(un_index),
+      .un_eor(un_eor),
+      .un_matrix_end(un_matrix_end),
+      .un_step_end(un_step_end),
+      .skip(skip),
+      .skip_index(skip_index),
+      .chk_valid(chk_valid),
+      .chk_error(chk_error),
+      .chk_index(chk_index),
+      .out_valid(out_valid),
+      .out_index(out_index),
+      .out_final(out_final),
+      .grp(grp)
+  );
 
   // Anything of an entry still between the buffer and the MAC array
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       pipe_holds[e] = (read_pend && (read_pend_index == 1'(e))) ||
           (|(beat_valid & ~(beat_index ^ {BEAT_SLOTS{1'(e)}}))) ||
-          (chk_valid && (chk.index == 1'(e))) || (out_valid && (out_index == 1'(e)));
+          (chk_valid && (chk_index == 1'(e))) || (out_valid && (out_index == 1'(e)));
     end
   end
 
@@ -702,7 +437,7 @@ module bnp_wdec
         error_status[e] = (wgt_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
       end else if (bias_fault && (bias_index == 1'(e))) begin
         error_status[e] = (bias_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
-      end else if (chk_valid && chk_error && (chk.index == 1'(e))) begin
+      end else if (chk_valid && chk_error && (chk_index == 1'(e))) begin
         error_status[e] = ST_FORMAT;
       end else begin
         error_valid[e]  = 1'b0;
@@ -718,8 +453,7 @@ module bnp_wdec
       bbuf_unread <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        if ((un_state == UN_RUN) && extract && un_matrix_end && un_final_matrix &&
-            (un_index == 1'(e))) begin
+        if (un_step_end && (un_index == 1'(e))) begin
           unpacked[e] <= 1'b1;
         end
         if (skip && (skip_index == 1'(e))) begin

@@ -36,7 +36,9 @@ rtl/bnp_fetch_check.sv
 rtl/bnp_fetch_layer.sv
 rtl/bnp_fetch_table.sv
 rtl/bnp_job_fetch.sv
+rtl/bnp_wdec_pkg.sv
 rtl/bnp_wdec_req.sv
+rtl/bnp_wdec_unpack.sv
 rtl/bnp_wdec.sv
 rtl/bnp_mac.sv
 rtl/bnp_dma_fifo.sv
