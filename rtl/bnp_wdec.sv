@@ -129,7 +129,7 @@ module bnp_wdec
           proj: step.cmd.proj,
           gate_rows: step.cmd.gate_rows,
           k_x: step.cmd.k_x,
-          k_h: step.cmd.k_h,
+          gate_groups: (step.cmd.k_x + step.cmd.k_h) >> LANE_W,
           k_p: step.cmd.k_p,
           gate_wptr: step.cmd.gate_wptr,
           gate_bptr: step.cmd.gate_bptr,
@@ -173,7 +173,7 @@ module bnp_wdec
       slot[e] = entry[e].slot;
       wgt_rows[e][0] = entry[e].gate_rows;
       wgt_rows[e][1] = ROW_W'(entry[e].proj);
-      wgt_groups[e][0] = (entry[e].k_x + entry[e].k_h) >> LANE_W;
+      wgt_groups[e][0] = entry[e].gate_groups;
       wgt_groups[e][1] = entry[e].k_p >> LANE_W;
       wgt_addr[e][0] = entry[e].gate_wptr;
       wgt_addr[e][1] = entry[e].proj_wptr;

@@ -15,7 +15,7 @@ package bnp_wdec_pkg;
     logic [DIM_W-1:0] proj;
     logic [ROW_W-1:0] gate_rows;
     logic [K_W-1:0] k_x;
-    logic [K_W-1:0] k_h;
+    logic [K_W-1:0] gate_groups;
     logic [K_W-1:0] k_p;
     logic [AXI_ADDR_W-1:0] gate_wptr;
     logic [AXI_ADDR_W-1:0] gate_bptr;

@@ -51,6 +51,7 @@ module bnp_wdec_req
   localparam int BURST_W = $clog2(MAX_BURST + 1);
   localparam int FULL_FMT0 = MAX_BURST * UNITS_FMT0;
   localparam int FULL_FMT1 = MAX_BURST * UNITS_FMT1;
+  localparam int PAGE_W = AXI_ADDR_W - PAGE_4K_SHIFT;
 
   typedef enum logic [1:0] {
     IS_IDLE,
@@ -70,7 +71,10 @@ module bnp_wdec_req
   logic matrix;
   logic fmt;
   logic [UNIT_W-1:0] units_left;
-  logic [AXI_ADDR_W-1:0] addr;
+  logic [PAGE_W-1:0] addr_page;
+  logic [PAGE_4K_SHIFT-1:0] addr_offset;
+  logic addr_carry;
+  logic [PAGE_4K_SHIFT:0] burst_bytes;
   logic [BURST_W-1:0] burst;
   logic burst_last;
   logic [USED_W-1:0] used;
@@ -111,7 +115,8 @@ module bnp_wdec_req
     size_last = units_left <= UNIT_W'(fmt ? FULL_FMT1 : FULL_FMT0);
   end
 
-  assign room  = (32'(used) + 32'(burst) <= BUF_BEATS) && (32'(pend_count) < MAX_PENDING);
+  assign burst_bytes = (PAGE_4K_SHIFT + 1)'(burst) << BEAT_SHIFT;
+  assign room = (32'(used) + 32'(burst) <= BUF_BEATS) && (32'(pend_count) < MAX_PENDING);
   assign issue = (state == IS_ISSUE) && !entry_stop[current] && room && (!req_valid || req_ready);
 
   // Issue state machine
@@ -123,7 +128,9 @@ module bnp_wdec_req
       matrix <= 1'b0;
       fmt <= 1'b0;
       units_left <= '0;
-      addr <= '0;
+      addr_page <= '0;
+      addr_offset <= '0;
+      addr_carry <= 1'b0;
       burst <= '0;
       burst_last <= 1'b0;
     end else begin
@@ -146,12 +153,17 @@ module bnp_wdec_req
           IS_MULT: begin
             units_left <= UNIT_W'(matrix_rows[current][matrix] *
                                   matrix_units_per_row[current][matrix]);
-            addr <= matrix_addr[current][matrix];
+            {addr_page, addr_offset} <= matrix_addr[current][matrix];
+            addr_carry <= 1'b0;
             fmt <= matrix_fmt[current][matrix];
             state <= IS_SIZE;
           end
 
+          // The page part takes the carry of the previous burst here, one cycle after
+          // the offset add, so no stage holds the whole address add.
           IS_SIZE: begin
+            addr_page <= addr_page + PAGE_W'(addr_carry);
+            addr_carry <= 1'b0;
             burst <= size_last ? size_beats : BURST_W'(MAX_BURST);
             burst_last <= size_last;
             state <= IS_ISSUE;
@@ -159,7 +171,7 @@ module bnp_wdec_req
 
           IS_ISSUE: begin
             if (issue) begin
-              addr <= addr + (AXI_ADDR_W'(burst) << BEAT_SHIFT);
+              {addr_carry, addr_offset} <= addr_offset + burst_bytes;
               units_left <= units_left - UNIT_W'(fmt ? FULL_FMT1 : FULL_FMT0);
               if (!burst_last) begin
                 state <= IS_SIZE;
@@ -186,7 +198,7 @@ module bnp_wdec_req
       req <= '0;
     end else if (issue) begin
       req_valid <= 1'b1;
-      req.addr <= addr;
+      req.addr <= {addr_page, addr_offset};
       req.beats_m1 <= AXI_LEN_W'(burst - 1'b1);
       req.tenant <= entry_tenant[current];
       req.slot <= entry_slot[current];

@@ -244,7 +244,7 @@ module bnp_wdec_unpack
               LT_GRU: un_last_gate <= 2'd2;
               default: un_last_gate <= 2'd0;
             endcase
-            un_row_groups <= (entry[un_index].k_x + entry[un_index].k_h) >> LANE_W;
+            un_row_groups <= entry[un_index].gate_groups;
             un_x_groups <= entry[un_index].k_x >> LANE_W;
             un_x_limit <= entry[un_index].in_width;
           end
