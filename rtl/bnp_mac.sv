@@ -21,13 +21,6 @@ module bnp_mac
     bnp_row_if.source row
 );
 
-  localparam int PROD_W = 2 * W8_W;
-  localparam int SUM_W = PROD_W + LANE_W;
-  // Tree: the first stage adds the lanes of each part, the second the parts, each
-  // in a balanced tree of at most two adder levels at full size.
-  localparam int TREE_PARTS = (LANES < 4) ? LANES : 4;
-  localparam int PART_LANES = LANES / TREE_PARTS;
-  localparam int PART_W = PROD_W + $clog2(PART_LANES);
   // The skid rows fill at most 4,096 bits of flops, one row at full size and eight at
   // pnr size, and every row in flight past the operand read holds a credit.
   localparam int ROW_BITS = STREAMS * 2 * ACC_W;
@@ -92,16 +85,10 @@ module bnp_mac
   logic s0_take;
   logic [OWED_W-1:0] owed;
 
-  // Read, multiply, tree and accumulate stages
+  // Read stages and accumulators
   logic [PIPE_STAGES-1:0] stage_valid;
   item_t [PIPE_STAGES-1:0] stage;
   logic [1:0][LANES-1:0][W8_W-1:0] read_weight;
-  logic [LANES-1:0][STREAMS-1:0][PROD_W-1:0] product;
-  logic [STREAMS-1:0][TREE_PARTS-1:0][PART_W-1:0] partial;
-  logic [STREAMS-1:0][SUM_W-1:0] total;
-  logic [STREAMS-1:0][TREE_PARTS-1:0][PART_W-1:0] partial_next;
-  logic [STREAMS-1:0][SUM_W-1:0] total_next;
-  logic [STREAMS-1:0][ACC_W-1:0] addend;
   logic acc_keep;
   logic acc_add_x;
   logic acc_add_h;
@@ -281,53 +268,9 @@ module bnp_mac
     bias_h <= stage[PIPE_STAGES-1].bias_h;
   end
 
-  // Stage 2 sees the operands of the read issued two cycles earlier
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < LANES; j++) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        product[j][s] <= PROD_W'($signed(read_weight[1][j]) * $signed(rd.rd_data[j][s]));
-      end
-    end
-  end
-
-  // Balanced trees: the lanes of each part in the first stage, the parts in the second
-  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-    logic [TREE_PARTS-1:0][PART_LANES-1:0][PROD_W-1:0] lane_products;
-
-    for (genvar j = 0; j < LANES; j++) begin : g_lane
-      assign lane_products[j/PART_LANES][j%PART_LANES] = product[j][s];
-    end
-
-    for (genvar p = 0; p < TREE_PARTS; p++) begin : g_part
-      bnp_mac_tree #(
-          .N   (PART_LANES),
-          .IN_W(PROD_W)
-      ) u_lanes (
-          .in (lane_products[p]),
-          .sum(partial_next[s][p])
-      );
-    end
-
-    bnp_mac_tree #(
-        .N   (TREE_PARTS),
-        .IN_W(PART_W)
-    ) u_parts (
-        .in (partial[s]),
-        .sum(total_next[s])
-    );
-
-    assign addend[s] = ACC_W'($signed(total[s]));
-  end
-
-  always_ff @(posedge clk) begin
-    partial <= partial_next;
-    total   <= total_next;
-  end
-
-  // The start-of-row group loads its part and clears the other one. The controls are
-  // registered a stage early and gate the adder's operands, so the accumulate is one
-  // 32-bit add with nothing behind it: a cleared accumulator adds from zero, a part
-  // the group does not feed adds zero.
+  // Stage 2 sees the operands of the read issued two cycles earlier. The start-of-row
+  // group loads its part and clears the other one. The controls are registered a
+  // stage early and gate the adder's operands, so the accumulate is one 32-bit add.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_keep  <= 1'b1;
@@ -340,11 +283,24 @@ module bnp_mac
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < STREAMS; s++) begin
-      acc_x[s] <= (acc_keep ? acc_x[s] : '0) + (acc_add_x ? addend[s] : '0);
-      acc_h[s] <= (acc_keep ? acc_h[s] : '0) + (acc_add_h ? addend[s] : '0);
+  // Multiply, tree and accumulate per stream
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    logic [LANES-1:0][W8_W-1:0] operand;
+
+    for (genvar j = 0; j < LANES; j++) begin : g_lane
+      assign operand[j] = rd.rd_data[j][s];
     end
+
+    bnp_mac_stream u_stream (
+        .clk(clk),
+        .weight(read_weight[1]),
+        .operand(operand),
+        .acc_keep(acc_keep),
+        .acc_add_x(acc_add_x),
+        .acc_add_h(acc_add_h),
+        .acc_x(acc_x[s]),
+        .acc_h(acc_h[s])
+    );
   end
 
   // Bias add on the way into the hold register

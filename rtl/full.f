@@ -42,6 +42,7 @@ rtl/bnp_wdec_req.sv
 rtl/bnp_wdec_unpack.sv
 rtl/bnp_wdec.sv
 rtl/bnp_mac_tree.sv
+rtl/bnp_mac_stream.sv
 rtl/bnp_mac.sv
 rtl/bnp_dma_fifo.sv
 rtl/bnp_dma_rr.sv
