@@ -4,7 +4,9 @@
 // and the output requantization of FC rows. Every row kind takes the same path, so
 // chunks leave in the order they entered. A stall from the cell update freezes the
 // whole pipeline through a registered enable, and a two-entry buffer at the output
-// catches the chunk that was already on its way.
+// catches the chunk that was already on its way. GRU r rows also take a short side
+// path to a sigmoid of their own, so their values are ready before the n row of the
+// same cell reaches its scaling stage.
 module bnp_act
   import bnp_pkg::*;
 (
@@ -17,8 +19,17 @@ module bnp_act
 
   localparam int RQ_LATENCY = 5;
   localparam int FN_LATENCY = 5;
+  localparam int SCALE_LATENCY = 2;
+  // The side path leaves an r chunk's sigmoid at ST_R_OUT. An n chunk reads it at
+  // ST_SCALE, which lies far enough behind that an n row two rows after its r row
+  // never waits when rows come at the full rate of one per ACT_CHUNKS cycles.
   localparam int ST_PARTS = RQ_LATENCY;
-  localparam int ST_GATED = ST_PARTS + RQ_LATENCY;
+  localparam int ST_R_OUT = ST_PARTS + 2 + FN_LATENCY;
+  localparam int R_SPACING = 2 * ACT_CHUNKS;
+  localparam int ST_SCALE = (ST_R_OUT - R_SPACING + 1 > ST_PARTS) ?
+      ST_R_OUT - R_SPACING + 1 : ST_PARTS;
+  localparam int R_WAIT = ST_R_OUT - ST_SCALE;
+  localparam int ST_GATED = ST_SCALE + SCALE_LATENCY;
   localparam int ST_SUM = ST_GATED + 1;
   localparam int ST_CLAMP = ST_SUM + 1;
   localparam int ST_ACT = ST_CLAMP + FN_LATENCY;
@@ -27,8 +38,6 @@ module bnp_act
   localparam int STAGES = ST_OUT + 1;
   localparam int FIFO_DEPTH = 2;
   localparam int SUM_W = MID_W + 1;
-  localparam int R_W = ACT_OUT_FRAC + 1;
-  localparam int R_SHIFT = ACT_OUT_FRAC;
   localparam logic [CHUNK_W-1:0] LAST_CHUNK = CHUNK_W'(ACT_CHUNKS - 1);
   localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
   localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
@@ -67,6 +76,7 @@ module bnp_act
     logic [CHUNK_W-1:0] chunk;
     logic ends_step;
     logic gru_r;
+    logic gru_z;
     logic gru_n;
     logic tanh_sel;
     out_kind_e out_kind;
@@ -178,6 +188,7 @@ module bnp_act
         row_item.out_kind = OUT_GATE;
         if (row_cmd.ltype == LT_GRU) begin
           row_item.gru_r = row.meta.gate == GATE_R;
+          row_item.gru_z = row.meta.gate == GATE_Z;
           row_item.gru_n = row.meta.gate == GATE_N;
           row_item.tanh_sel = row.meta.gate == GATE_N;
         end else begin
@@ -204,40 +215,75 @@ module bnp_act
     endcase
   end
 
-  // Issue, one chunk per cycle. The n row of a GRU cell waits until the r row of
-  // the same cell has left the sigmoid, because it scales by those r values.
+  // Issue, one chunk per cycle. row.ready is a register: it is set for the cycle in
+  // which the last chunk of the row in the hold register will issue, so a row leaves
+  // the hold register exactly when its last chunk enters the pipeline.
   item_t [STAGES-1:0] item_q;
   item_t [STAGES-1:0] item_next;
   logic [CHUNK_W-1:0] chunk_q;
-  logic [CHUNK_W-1:0] chunk_now;
-  logic [TAG_W-1:0] chunk_tag_q;
-  logic r_busy;
+  logic [CHUNK_W-1:0] chunk_next;
+  logic ready_q;
+  logic ready_next;
+  logic after_z_q;
+  logic [TAG_W-1:0] issue_tag_q;
+  logic row_killed;
+  logic row_taken;
+  logic row_stays;
+  logic row_wait;
   logic issue;
+  logic next_enable;
+  logic next_may_be_n;
+  logic next_wait;
 
+  // An n chunk waits while the r chunk of its cell is still too close ahead
+  function automatic logic r_pending(input item_t [STAGES-1:0] items,
+                                     input logic [CHUNK_W-1:0] chunk);
+    logic pending;
+    pending = 1'b0;
+    for (int stage = 0; stage < R_WAIT; stage++) begin
+      pending = pending || (items[stage].valid && items[stage].gru_r && items[stage].chunk == chunk);
+    end
+    return pending;
+  endfunction
+
+  assign row.ready = ready_q;
+  assign row_killed = step.kill_valid && step.kill_tag == row.meta.tag;
+  assign row_taken = row.valid && ready_q;
+  assign row_stays = row.valid && !row_taken && !row_killed;
+  assign row_wait = row_item.gru_n && r_pending(item_q, chunk_q);
+  assign issue = row.valid && (chunk_q == LAST_CHUNK ? ready_q : enable_q && !row_wait);
+
+  // A killed row may vanish from the hold register in its kill cycle, so the count
+  // also restarts on a kill of the tag that issued last.
   always_comb begin
-    r_busy = 1'b0;
-    for (int stage = 0; stage <= ST_ACT; stage++) begin
-      r_busy = r_busy || (item_q[stage].valid && item_q[stage].gru_r);
+    chunk_next = chunk_q;
+    if ((row.valid && row_killed) || (step.kill_valid && step.kill_tag == issue_tag_q)) begin
+      chunk_next = '0;
+    end else if (issue) begin
+      chunk_next = chunk_q == LAST_CHUNK ? '0 : chunk_q + CHUNK_W'(1);
     end
   end
 
-  // A row of another tag starts at chunk 0 even if the kill of a half-issued row
-  // arrives in the same cycle.
-  assign chunk_now = row.meta.tag == chunk_tag_q ? chunk_q : '0;
-  assign issue = enable_q && row.valid && row_live && !(row_item.gru_n && r_busy);
-  assign row.ready = (issue && chunk_now == LAST_CHUNK) || (row.valid && !row_live);
+  // Ready for next cycle. A row not seen yet can be an n row only right after a z row.
+  assign next_may_be_n = row_stays ? row_item.gru_n : row.valid ? row_item.gru_z : after_z_q;
+  assign next_wait = next_may_be_n && r_pending(item_next, chunk_next);
+  assign ready_next = next_enable && chunk_next == LAST_CHUNK && !next_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_q <= '0;
-      chunk_tag_q <= '0;
-    end else if (row.valid && row.ready) begin
-      chunk_q <= '0;
-    end else if (issue) begin
-      chunk_q <= chunk_now + CHUNK_W'(1);
-      chunk_tag_q <= row.meta.tag;
-    end else if (step.kill_valid && step.kill_tag == chunk_tag_q) begin
-      chunk_q <= '0;
+      ready_q <= 1'b0;
+      after_z_q <= 1'b0;
+      issue_tag_q <= '0;
+    end else begin
+      chunk_q <= chunk_next;
+      ready_q <= ready_next;
+      if (issue) begin
+        issue_tag_q <= row.meta.tag;
+      end
+      if (row.valid) begin
+        after_z_q <= row_item.gru_z;
+      end
     end
   end
 
@@ -246,8 +292,8 @@ module bnp_act
     item_next = item_q;
     if (enable_q) begin
       item_next[0] = row_item;
-      item_next[0].valid = issue;
-      item_next[0].chunk = chunk_now;
+      item_next[0].valid = issue && row_live;
+      item_next[0].chunk = chunk_q;
       for (int stage = 1; stage < STAGES; stage++) begin
         item_next[stage] = item_q[stage-1];
       end
@@ -278,8 +324,8 @@ module bnp_act
   always_ff @(posedge clk) begin
     if (enable_q) begin
       for (int lane = 0; lane < ACT_LANES; lane++) begin
-        sx_0[lane] <= row.acc_x[int'(chunk_now)*ACT_LANES+lane];
-        sh_0[lane] <= row.acc_h[int'(chunk_now)*ACT_LANES+lane];
+        sx_0[lane] <= row.acc_x[int'(chunk_q)*ACT_LANES+lane];
+        sh_0[lane] <= row.acc_h[int'(chunk_q)*ACT_LANES+lane];
       end
       x_mult_0  <= x_mult;
       x_shift_0 <= x_shift;
@@ -305,18 +351,21 @@ module bnp_act
     logic signed [MID_W-1:0] qh;
     logic signed [MID_W-1:0] qh_gated;
     logic signed [MID_W-1:0] qx_delay[ST_PARTS+1:ST_GATED];
-    logic [MULT_W-1:0] gate_mult;
-    logic [SHIFT_W-1:0] gate_shift;
-    logic signed [SUM_W-1:0] sum_11;
-    logic signed [ACT_IN_W-1:0] act_in_12;
-    logic signed [W8_W-1:0] linear_12;
+    logic signed [MID_W-1:0] qh_scale_in;
+    logic signed [ACT_OUT_W-1:0] gate_scale;
+    logic signed [SUM_W-1:0] r_sum;
+    logic signed [ACT_IN_W-1:0] r_in;
+    logic signed [ACT_OUT_W-1:0] r_activated;
+    logic signed [SUM_W-1:0] pre_sum;
+    logic signed [ACT_IN_W-1:0] act_in;
+    logic signed [W8_W-1:0] linear;
     logic signed [W8_W-1:0] linear_delay[ST_CLAMP+1:ST_ACT];
     logic signed [ACT_OUT_W-1:0] activated;
     logic signed [ACC_W-1:0] scale_in;
     logic [MULT_W-1:0] scale_mult;
     logic [SHIFT_W-1:0] scale_shift;
     logic signed [MID_W-1:0] scaled;
-    logic [ACT_CHUNKS-1:0][R_W-1:0] r_value;
+    logic [ACT_CHUNKS-1:0][ACT_OUT_W-1:0] r_value;
     logic [ACT_OUT_W-1:0] lane_out;
 
     // Input and recurrent parts
@@ -338,17 +387,60 @@ module bnp_act
         .result(qh)
     );
 
-    // GRU n scales its recurrent part by r; every other row passes through as 1.0
-    assign gate_mult = item_q[ST_PARTS].gru_n ?
-        MULT_W'(r_value[item_q[ST_PARTS].chunk]) : MULT_W'(1);
-    assign gate_shift = item_q[ST_PARTS].gru_n ? SHIFT_W'(R_SHIFT) : '0;
+    // Side path of r rows: add, saturate and sigmoid without the scaling
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        r_sum <= SUM_W'(qx) + SUM_W'(qh);
+        if (r_sum > SUM_W'(ACT_MAX)) begin
+          r_in <= ACT_MAX;
+        end else if (r_sum < -SUM_W'(ACT_MAX)) begin
+          r_in <= -ACT_MAX;
+        end else begin
+          r_in <= ACT_IN_W'(r_sum);
+        end
+      end
+    end
 
-    bnp_act_rq u_rq_gate (
+    bnp_act_fn u_fn_r (
         .clk(clk),
         .enable(enable_q),
-        .value(ACC_W'(qh)),
-        .mult(gate_mult),
-        .shift(gate_shift),
+        .tanh_sel(1'b0),
+        .a(r_in),
+        .y(r_activated)
+    );
+
+    always_ff @(posedge clk) begin
+      if (enable_q && item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r) begin
+        r_value[item_q[ST_R_OUT].chunk] <= r_activated;
+      end
+    end
+
+    // GRU n scales its recurrent part by r; every other row passes through as 1.0
+    if (ST_SCALE > ST_PARTS) begin : g_qh_delay
+      logic signed [MID_W-1:0] qh_delay[ST_PARTS+1:ST_SCALE];
+
+      always_ff @(posedge clk) begin
+        if (enable_q) begin
+          qh_delay[ST_PARTS+1] <= qh;
+          for (int stage = ST_PARTS + 2; stage <= ST_SCALE; stage++) begin
+            qh_delay[stage] <= qh_delay[stage-1];
+          end
+        end
+      end
+
+      assign qh_scale_in = qh_delay[ST_SCALE];
+    end else begin : g_qh_now
+      assign qh_scale_in = qh;
+    end
+
+    assign gate_scale = item_q[ST_SCALE].gru_n ?
+        r_value[item_q[ST_SCALE].chunk] : ACT_OUT_W'(ACT_ONE);
+
+    bnp_act_rscale u_rscale (
+        .clk(clk),
+        .enable(enable_q),
+        .value(qh_scale_in),
+        .scale(gate_scale),
         .result(qh_gated)
     );
 
@@ -364,28 +456,28 @@ module bnp_act
     // Add and saturate once
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        sum_11 <= SUM_W'(qx_delay[ST_GATED]) + SUM_W'(qh_gated);
+        pre_sum <= SUM_W'(qx_delay[ST_GATED]) + SUM_W'(qh_gated);
       end
     end
 
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        if (sum_11 > SUM_W'(ACT_MAX)) begin
-          act_in_12 <= ACT_MAX;
-        end else if (sum_11 < -SUM_W'(ACT_MAX)) begin
-          act_in_12 <= -ACT_MAX;
+        if (pre_sum > SUM_W'(ACT_MAX)) begin
+          act_in <= ACT_MAX;
+        end else if (pre_sum < -SUM_W'(ACT_MAX)) begin
+          act_in <= -ACT_MAX;
         end else begin
-          act_in_12 <= ACT_IN_W'(sum_11);
+          act_in <= ACT_IN_W'(pre_sum);
         end
 
-        if (sum_11 > SUM_W'(INT8_MAX)) begin
-          linear_12 <= INT8_MAX;
-        end else if (sum_11 < 0 && item_q[ST_SUM].out_kind == OUT_RELU) begin
-          linear_12 <= '0;
-        end else if (sum_11 < -SUM_W'(INT8_MAX) - 1) begin
-          linear_12 <= -INT8_MAX - 1;
+        if (pre_sum > SUM_W'(INT8_MAX)) begin
+          linear <= INT8_MAX;
+        end else if (pre_sum < 0 && item_q[ST_SUM].out_kind == OUT_RELU) begin
+          linear <= '0;
+        end else if (pre_sum < -SUM_W'(INT8_MAX) - 1) begin
+          linear <= -INT8_MAX - 1;
         end else begin
-          linear_12 <= W8_W'(sum_11);
+          linear <= W8_W'(pre_sum);
         end
       end
     end
@@ -395,23 +487,16 @@ module bnp_act
         .clk(clk),
         .enable(enable_q),
         .tanh_sel(item_q[ST_CLAMP].tanh_sel),
-        .a(act_in_12),
+        .a(act_in),
         .y(activated)
     );
 
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        linear_delay[ST_CLAMP+1] <= linear_12;
+        linear_delay[ST_CLAMP+1] <= linear;
         for (int stage = ST_CLAMP + 2; stage <= ST_ACT; stage++) begin
           linear_delay[stage] <= linear_delay[stage-1];
         end
-      end
-    end
-
-    // GRU r of the current cell, kept as the r row leaves the sigmoid
-    always_ff @(posedge clk) begin
-      if (enable_q && item_q[ST_ACT].valid && item_q[ST_ACT].gru_r) begin
-        r_value[item_q[ST_ACT].chunk] <= R_W'(activated);
       end
     end
 
@@ -452,6 +537,7 @@ module bnp_act
   assign fifo_push = enable_q && item_q[ST_OUT].valid;
   assign fifo_pop = fifo_count_q != '0 && (!fifo_item_q[fifo_read_q].valid || gate.ready);
   assign fifo_count_next = fifo_count_q + fifo_push - fifo_pop;
+  assign next_enable = int'(fifo_count_next) < FIFO_DEPTH;
 
   assign gate.valid = fifo_count_q != '0 && fifo_item_q[fifo_read_q].valid;
   assign gate.meta = fifo_item_q[fifo_read_q].meta;
@@ -487,7 +573,7 @@ module bnp_act
         fifo_item_q[fifo_write_q].valid <= 1'b0;
       end
       fifo_count_q <= fifo_count_next;
-      enable_q <= int'(fifo_count_next) < FIFO_DEPTH;
+      enable_q <= next_enable;
     end
   end
 

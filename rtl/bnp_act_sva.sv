@@ -13,6 +13,9 @@ module bnp_act_sva
     input logic      [    TAG_W-1:0]                kill_tag,
     input logic                                     row_valid,
     input logic                                     row_ready,
+    input row_meta_t                                row_meta,
+    input logic      [  STREAMS-1:0][    ACC_W-1:0] row_acc_x,
+    input logic      [  STREAMS-1:0][    ACC_W-1:0] row_acc_h,
     input logic                                     gate_valid,
     input logic                                     gate_ready,
     input row_meta_t                                gate_meta,
@@ -20,7 +23,15 @@ module bnp_act_sva
     input logic      [ACT_LANES-1:0][ACT_OUT_W-1:0] gate_value,
     input logic                                     enable,
     input logic                                     fifo_push,
-    input logic      [          1:0]                fifo_count
+    input logic      [          1:0]                fifo_count,
+    input logic                                     issue,
+    input logic      [  CHUNK_W-1:0]                issue_chunk,
+    input logic                                     r_write,
+    input logic      [  CHUNK_W-1:0]                r_write_chunk,
+    input row_meta_t                                r_write_meta,
+    input logic                                     r_read,
+    input logic      [  CHUNK_W-1:0]                r_read_chunk,
+    input row_meta_t                                r_read_meta
 );
 
   localparam logic [CHUNK_W-1:0] LAST_CHUNK = CHUNK_W'(ACT_CHUNKS - 1);
@@ -78,9 +89,69 @@ module bnp_act_sva
   a_done_in_order :
   assert property (done_valid |-> accepted_count != '0 && done_tag == accepted_tag[0]);
 
-  // Row and gate handshakes
-  a_row_ready_with_valid :
-  assert property (row_ready |-> row_valid);
+  // A row stays in the hold register until taken. A row of a killed step may be
+  // withdrawn from its kill cycle on, but no other row takes its place in that cycle.
+  a_row_held :
+  assert property (row_valid && !row_ready |=> !row_valid ||
+                   ($stable(row_meta) && $stable(row_acc_x) && $stable(row_acc_h)));
+
+  a_row_withdrawn_only_on_kill :
+  assert property (row_valid && !row_ready |=> row_valid ||
+                   (kill_valid && kill_tag == $past(row_meta.tag)) ||
+                   $past(kill_valid && kill_tag == row_meta.tag));
+
+  // A row leaves the hold register exactly when its last chunk issues
+  a_row_taken_at_last_chunk :
+  assert property (row_valid && row_ready |-> issue && issue_chunk == LAST_CHUNK);
+
+  a_last_chunk_only_when_taken :
+  assert property (issue && issue_chunk == LAST_CHUNK |-> row_valid && row_ready);
+
+  a_issue_enabled :
+  assert property (issue |-> enable && row_valid);
+
+  // Chunks of a row issue in order. A kill may cut a row short, so the order is
+  // checked again from the next row that issues its last chunk undisturbed.
+  logic [CHUNK_W-1:0] expected_chunk;
+  logic order_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_chunk <= '0;
+      order_known <= 1'b1;
+    end else if (kill_valid) begin
+      order_known <= 1'b0;
+    end else if (issue) begin
+      expected_chunk <= issue_chunk == LAST_CHUNK ? '0 : issue_chunk + 1'b1;
+      if (issue_chunk == LAST_CHUNK) begin
+        order_known <= 1'b1;
+      end
+    end
+  end
+
+  a_issue_order :
+  assert property (issue && order_known |-> issue_chunk == expected_chunk);
+
+  // An n chunk is scaled by the r values of its own cell
+  row_meta_t [ACT_CHUNKS-1:0] r_written_meta;
+  logic [ACT_CHUNKS-1:0] r_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_written <= '0;
+      r_written_meta <= '0;
+    end else if (r_write) begin
+      r_written[r_write_chunk] <= 1'b1;
+      r_written_meta[r_write_chunk] <= r_write_meta;
+    end
+  end
+
+  a_n_reads_own_r :
+  assert property (r_read |-> r_written[r_read_chunk] &&
+                   r_written_meta[r_read_chunk].tag == r_read_meta.tag &&
+                   r_written_meta[r_read_chunk].index == r_read_meta.index);
+
+  // Gate handshake
 
   a_gate_held :
   assert property (gate_valid && !gate_ready && !(kill_valid && kill_tag == gate_meta.tag)
@@ -140,6 +211,9 @@ bind bnp_act bnp_act_sva u_act_sva (
     .kill_tag(step.kill_tag),
     .row_valid(row.valid),
     .row_ready(row.ready),
+    .row_meta(row.meta),
+    .row_acc_x(row.acc_x),
+    .row_acc_h(row.acc_h),
     .gate_valid(gate.valid),
     .gate_ready(gate.ready),
     .gate_meta(gate.meta),
@@ -147,5 +221,13 @@ bind bnp_act bnp_act_sva u_act_sva (
     .gate_value(gate.value),
     .enable(enable_q),
     .fifo_push(fifo_push),
-    .fifo_count(fifo_count_q)
+    .fifo_count(fifo_count_q),
+    .issue(issue),
+    .issue_chunk(chunk_q),
+    .r_write(enable_q && item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r),
+    .r_write_chunk(item_q[ST_R_OUT].chunk),
+    .r_write_meta(item_q[ST_R_OUT].meta),
+    .r_read(enable_q && item_q[ST_SCALE].valid && item_q[ST_SCALE].gru_n),
+    .r_read_chunk(item_q[ST_SCALE].chunk),
+    .r_read_meta(item_q[ST_SCALE].meta)
 );

@@ -28,6 +28,7 @@ rtl/bnp_state_writer.sv
 rtl/bnp_act_table.sv
 rtl/bnp_act_fn.sv
 rtl/bnp_act_rq.sv
+rtl/bnp_act_rscale.sv
 rtl/bnp_act.sv
 rtl/bnp_cell.sv
 rtl/bnp_fetch_arb.sv

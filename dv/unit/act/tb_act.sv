@@ -61,6 +61,7 @@ module tb_act;
   chunk_t expected[$];
   longint gru_r[STREAMS];
   bit row_shown;
+  bit withdrawn;
   int shown_cycle;
   bit shown_full_rate;
   int slow_rows = 0;
@@ -284,8 +285,7 @@ module tb_act;
     row.valid <= 1'b1;
     row_shown = 1'b1;
     shown_cycle = cycles;
-    shown_full_rate = ready_percent == 100 &&
-        !(cmd.ltype == LT_GRU && mac_rows[0].kind == RK_GATE && mac_rows[0].gate == GATE_N);
+    shown_full_rate = ready_percent == 100;
   endtask
 
   function automatic void drop_tag(logic [TAG_W-1:0] tag);
@@ -354,8 +354,8 @@ module tb_act;
         end
       end
 
-      // Row transfers. Without back-pressure a row takes ACT_CHUNKS cycles, except a
-      // GRU n row, which may wait for its r values.
+      // Row transfers. Without back-pressure every row, GRU n rows included, takes
+      // ACT_CHUNKS cycles.
       if (row.valid && row.ready && shown_full_rate && ready_percent == 100) begin
         timed_rows++;
         if (cycles - shown_cycle != ACT_CHUNKS) begin
@@ -396,6 +396,7 @@ module tb_act;
 
       // Kill a step in flight, or now and then one already reported
       kill_sent = 1'b0;
+      withdrawn = 1'b0;
       if ($urandom_range(0, 999) < kill_permille && outstanding.size() != 0) begin
         automatic int victim = $urandom_range(0, outstanding.size() - 1);
         if (!outstanding[victim].killed) begin
@@ -408,6 +409,7 @@ module tb_act;
           if (row_shown && row.meta.tag == outstanding[victim].tag) begin
             row.valid <= 1'b0;
             row_shown = 1'b0;
+            withdrawn = 1'b1;
           end
           kills++;
         end
@@ -420,8 +422,10 @@ module tb_act;
         ignored_kills++;
       end
 
-      // Next row, after a random gap; never one of a command sent in this cycle
-      if (!row_shown && mac_rows.size() != 0 && $urandom_range(0, 3) != 0) show_row();
+      // Next row, after a random gap; never one of a command sent in this cycle. Like
+      // the MAC array, we withdraw a killed row in its kill cycle and show the next row
+      // no earlier than the cycle after.
+      if (!row_shown && !withdrawn && mac_rows.size() != 0 && $urandom_range(0, 3) != 0) show_row();
 
       // New command
       if (step.cmd_ready && outstanding.size() < 2 && issued < steps &&
