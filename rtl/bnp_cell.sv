@@ -93,6 +93,18 @@ module bnp_cell
     logic mwr_last;
   } column_t;
 
+  typedef struct packed {
+    row_meta_t meta;
+    logic [CHUNK_W-1:0] chunk;
+    logic [ACT_LANES-1:0][ACT_OUT_W-1:0] value;
+  } gate_entry_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] cell_index;
+    logic [CHUNK_W-1:0] chunk;
+    logic [ACT_LANES-1:0][CELL_W-1:0] value;
+  } cstate_entry_t;
+
   logic enable_q;
 
   // Command queue
@@ -153,6 +165,62 @@ module bnp_cell
     end
   end
 
+  // Input buffers, so that both readies come from registers
+  gate_entry_t gate_in;
+  gate_entry_t gate_head;
+  cstate_entry_t cstate_in;
+  // The cell index and chunk of a previous value are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  cstate_entry_t cstate_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic gate_valid;
+  logic gate_pop;
+  logic [TAG_W-1:0] gate_tag;
+  logic cstate_valid;
+  logic cstate_pop;
+  logic [TAG_W-1:0] cstate_tag;
+
+  assign gate_in.meta = gate.meta;
+  assign gate_in.chunk = gate.chunk;
+  assign gate_in.value = gate.value;
+  assign cstate_in.cell_index = cstate.cell_index;
+  assign cstate_in.chunk = cstate.chunk;
+  assign cstate_in.value = cstate.value;
+
+  bnp_cell_skid #(
+      .T(gate_entry_t)
+  ) u_gate_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill_valid(step.kill_valid),
+      .kill_tag(step.kill_tag),
+      .in_valid(gate.valid),
+      .in_ready(gate.ready),
+      .in_tag(gate.meta.tag),
+      .in_data(gate_in),
+      .out_valid(gate_valid),
+      .out_tag(gate_tag),
+      .out_data(gate_head),
+      .out_pop(gate_pop)
+  );
+
+  bnp_cell_skid #(
+      .T(cstate_entry_t)
+  ) u_cstate_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill_valid(step.kill_valid),
+      .kill_tag(step.kill_tag),
+      .in_valid(cstate.valid),
+      .in_ready(cstate.ready),
+      .in_tag(cstate.tag),
+      .in_data(cstate_in),
+      .out_valid(cstate_valid),
+      .out_tag(cstate_tag),
+      .out_data(cstate_head),
+      .out_pop(cstate_pop)
+  );
+
   // Tag lookups
   function automatic logic tag_live(input cell_cmd_t [1:0] queue, input logic [TAG_W-1:0] tag);
     return (queue[0].state == CMD_LIVE && queue[0].tag == tag) ||
@@ -164,12 +232,12 @@ module bnp_cell
   cell_params_t gate_cmd;
 
   assign gate_live = tag_live(
-      queue_q, gate.meta.tag
-  ) && !(step.kill_valid && step.kill_tag == gate.meta.tag);
+      queue_q, gate_tag
+  ) && !(step.kill_valid && step.kill_tag == gate_tag);
   assign cstate_live = tag_live(
-      queue_q, cstate.tag
-  ) && !(step.kill_valid && step.kill_tag == cstate.tag);
-  assign gate_cmd = (queue_q[0].state == CMD_LIVE && queue_q[0].tag == gate.meta.tag) ?
+      queue_q, cstate_tag
+  ) && !(step.kill_valid && step.kill_tag == cstate_tag);
+  assign gate_cmd = (queue_q[0].state == CMD_LIVE && queue_q[0].tag == gate_tag) ?
       queue_q[0].params : queue_q[1].params;
 
   // Intake
@@ -185,20 +253,20 @@ module bnp_cell
   always_comb begin
     if (!gate_live) begin
       intake = IN_DROP;
-    end else if (gate.meta.kind != RK_GATE) begin
+    end else if (gate_head.meta.kind != RK_GATE) begin
       intake = IN_LINEAR;
     end else if (is_gru) begin
-      intake = gate.meta.gate == GATE_N ? IN_FINAL : gate.meta.gate == GATE_R ? IN_DROP : IN_GATHER;
+      intake = gate_head.meta.gate == GATE_N ? IN_FINAL : gate_head.meta.gate == GATE_R ? IN_DROP : IN_GATHER;
     end else begin
-      intake = gate.meta.gate == GATE_O ? IN_FINAL : IN_GATHER;
+      intake = gate_head.meta.gate == GATE_O ? IN_FINAL : IN_GATHER;
     end
   end
 
-  assign cstate_match = cstate.valid && cstate_live && cstate.tag == gate.meta.tag;
-  assign take = gate.valid && enable_q &&
+  assign cstate_match = cstate_valid && cstate_live && cstate_tag == gate_tag;
+  assign take = gate_valid && enable_q &&
       (intake == IN_LINEAR || (intake == IN_FINAL && cstate_match));
-  assign gate.ready = take || intake == IN_DROP || intake == IN_GATHER;
-  assign cstate.ready = (take && intake == IN_FINAL) || (cstate.valid && !cstate_live);
+  assign gate_pop = take || (gate_valid && (intake == IN_DROP || intake == IN_GATHER));
+  assign cstate_pop = (take && intake == IN_FINAL) || (cstate_valid && !cstate_live);
 
   // Gathered gates: a = i (GRU 1 - z), b = f (GRU z), g = g
   logic [ACT_CHUNKS-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] slot_a;
@@ -206,17 +274,17 @@ module bnp_cell
   logic [ACT_CHUNKS-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] slot_g;
 
   always_ff @(posedge clk) begin
-    if (gate.valid && intake == IN_GATHER) begin
+    if (gate_valid && intake == IN_GATHER) begin
       for (int lane = 0; lane < ACT_LANES; lane++) begin
         if (is_gru) begin
-          slot_b[gate.chunk][lane] <= gate.value[lane];
-          slot_a[gate.chunk][lane] <= ACT_OUT_W'(ACT_ONE) - gate.value[lane];
-        end else if (gate.meta.gate == GATE_I) begin
-          slot_a[gate.chunk][lane] <= gate.value[lane];
-        end else if (gate.meta.gate == GATE_F) begin
-          slot_b[gate.chunk][lane] <= gate.value[lane];
+          slot_b[gate_head.chunk][lane] <= gate_head.value[lane];
+          slot_a[gate_head.chunk][lane] <= ACT_OUT_W'(ACT_ONE) - gate_head.value[lane];
+        end else if (gate_head.meta.gate == GATE_I) begin
+          slot_a[gate_head.chunk][lane] <= gate_head.value[lane];
+        end else if (gate_head.meta.gate == GATE_F) begin
+          slot_b[gate_head.chunk][lane] <= gate_head.value[lane];
         end else begin
-          slot_g[gate.chunk][lane] <= gate.value[lane];
+          slot_g[gate_head.chunk][lane] <= gate_head.value[lane];
         end
       end
     end
@@ -230,17 +298,17 @@ module bnp_cell
   always_comb begin
     take_item = '0;
     take_item.valid = take;
-    take_item.tag = gate.meta.tag;
-    take_item.col = gate.meta.index;
-    take_item.chunk = gate.chunk;
+    take_item.tag = gate_tag;
+    take_item.col = gate_head.meta.index;
+    take_item.chunk = gate_head.chunk;
     take_item.out_mult = gate_cmd.out_rq.mult;
     take_item.out_shift = gate_cmd.out_rq.shift;
-    take_item.last = gate.meta.last;
+    take_item.last = gate_head.meta.last;
     if (intake == IN_LINEAR) begin
       take_item.out_mult = MULT_W'(1);
       take_item.out_shift = '0;
       take_item.wr_out = 1'b1;
-      take_item.wr_h = gate.meta.kind == RK_PROJ;
+      take_item.wr_h = gate_head.meta.kind == RK_PROJ;
     end else if (is_plstm) begin
       take_item.from_hq = 1'b1;
       take_item.wr_c = 1'b1;
@@ -323,16 +391,16 @@ module bnp_cell
       if (enable_q) begin
         if (intake == IN_LINEAR) begin
           left_0  <= CELL_W'(ACT_ONE);
-          right_0 <= gate.value[lane];
+          right_0 <= gate_head.value[lane];
           scale_0 <= '0;
           term_0  <= '0;
         end else begin
-          left_0  <= slot_b[gate.chunk][lane];
-          right_0 <= cstate.value[lane];
-          scale_0 <= slot_a[gate.chunk][lane];
-          term_0  <= is_gru ? gate.value[lane] : slot_g[gate.chunk][lane];
+          left_0  <= slot_b[gate_head.chunk][lane];
+          right_0 <= cstate_head.value[lane];
+          scale_0 <= slot_a[gate_head.chunk][lane];
+          term_0  <= is_gru ? gate_head.value[lane] : slot_g[gate_head.chunk][lane];
         end
-        out_gate_delay[0] <= gate.value[lane];
+        out_gate_delay[0] <= gate_head.value[lane];
         for (int stage = 1; stage <= ST_TANH; stage++) begin
           out_gate_delay[stage] <= out_gate_delay[stage-1];
         end

@@ -12,12 +12,12 @@ module bnp_cell_sva
     input logic                           kill_valid,
     input logic [  TAG_W-1:0]             kill_tag,
     input logic                           gate_valid,
-    input logic                           gate_ready,
+    input logic                           gate_pop,
     input logic [  TAG_W-1:0]             gate_tag,
     input logic [  ROW_W-1:0]             gate_index,
     input logic [CHUNK_W-1:0]             gate_chunk,
     input logic                           cstate_valid,
-    input logic                           cstate_ready,
+    input logic                           cstate_pop,
     input logic [  TAG_W-1:0]             cstate_tag,
     input logic [  COL_W-1:0]             cstate_cell,
     input logic [CHUNK_W-1:0]             cstate_chunk,
@@ -96,11 +96,11 @@ module bnp_cell_sva
 
   // The previous cell value joined with a final gate chunk is the one of that chunk
   a_cstate_matches_gate :
-  assert property (final_take |-> cstate_valid && cstate_ready && cstate_tag == gate_tag
+  assert property (final_take |-> cstate_valid && cstate_pop && cstate_tag == gate_tag
                    && ROW_W'(cstate_cell) == gate_index && cstate_chunk == gate_chunk);
 
-  a_take_is_transfer :
-  assert property (take |-> gate_valid && gate_ready && enable);
+  a_take_pops_gate :
+  assert property (take |-> gate_valid && gate_pop && enable);
 
   // Column handshake
   a_col_held :
@@ -161,16 +161,16 @@ bind bnp_cell bnp_cell_sva u_cell_sva (
     .done_tag(step.done_tag),
     .kill_valid(step.kill_valid),
     .kill_tag(step.kill_tag),
-    .gate_valid(gate.valid),
-    .gate_ready(gate.ready),
-    .gate_tag(gate.meta.tag),
-    .gate_index(gate.meta.index),
-    .gate_chunk(gate.chunk),
-    .cstate_valid(cstate.valid),
-    .cstate_ready(cstate.ready),
-    .cstate_tag(cstate.tag),
-    .cstate_cell(cstate.cell_index),
-    .cstate_chunk(cstate.chunk),
+    .gate_valid(gate_valid),
+    .gate_pop(gate_pop),
+    .gate_tag(gate_tag),
+    .gate_index(gate_head.meta.index),
+    .gate_chunk(gate_head.chunk),
+    .cstate_valid(cstate_valid),
+    .cstate_pop(cstate_pop),
+    .cstate_tag(cstate_tag),
+    .cstate_cell(cstate_head.cell_index),
+    .cstate_chunk(cstate_head.chunk),
     .col_valid(col.valid),
     .col_ready(col.ready),
     .col_tag(col.tag),

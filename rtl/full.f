@@ -30,6 +30,7 @@ rtl/bnp_act_fn.sv
 rtl/bnp_act_rq.sv
 rtl/bnp_act_rscale.sv
 rtl/bnp_act.sv
+rtl/bnp_cell_skid.sv
 rtl/bnp_cell.sv
 rtl/bnp_fetch_arb.sv
 rtl/bnp_fetch_check.sv

@@ -2,6 +2,7 @@ rtl/bnp_opbuf_sva.sv
 rtl/bnp_state_sva.sv
 rtl/bnp_act_sva.sv
 rtl/bnp_cell_sva.sv
+rtl/bnp_cell_skid_sva.sv
 rtl/bnp_job_fetch_sva.sv
 rtl/bnp_wdec_sva.sv
 rtl/bnp_mac_sva.sv
