@@ -21,6 +21,7 @@ rtl/bnp_ctrl_if.sv
 rtl/bnp_cnt_if.sv
 rtl/bnp_ram_1p.sv
 rtl/bnp_ram_1r1w.sv
+rtl/bnp_step_queue.sv
 rtl/bnp_opbuf.sv
 rtl/bnp_state.sv
 rtl/bnp_state_prefetch.sv

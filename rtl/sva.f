@@ -1,3 +1,4 @@
+rtl/bnp_step_queue_sva.sv
 rtl/bnp_opbuf_sva.sv
 rtl/bnp_state_sva.sv
 rtl/bnp_act_sva.sv
