@@ -134,13 +134,28 @@ drains. The array stalls its group stream while the hold register is still full.
 
 The activation unit takes a row as ``ACT_CHUNKS`` chunks of ``ACT_LANES`` streams
 (16 at full size), requantizes the two parts, adds them and saturates once, then
-applies the activation. A GRU keeps the r values of the current cell so that the n
-row can scale its recurrent part. Projection and FC rows leave as their final INT8
-values.
+applies the activation. Projection and FC rows leave as their final INT8 values.
+The unit's ``row.ready`` is a register. It is set for the cycle in which the last
+chunk of the held row issues, so a row leaves the hold register exactly as its last
+chunk enters the pipeline, and the unit still takes one row every ``ACT_CHUNKS``
+cycles. A row stays in the hold register until it is taken. A row of a killed step
+can be withdrawn from its kill cycle on, but no other row takes its place in that
+cycle.
+
+A GRU n row scales its recurrent part by the r values of its cell. The r row
+therefore also takes a short side path right after the requantization, with its own
+add, saturation and sigmoid, and its values are kept per chunk. The z row lies
+between r and n, so an n chunk issues at least ``2 * ACT_CHUNKS`` cycles after the r
+chunk of its cell, and the scaling stage is placed late enough that this is always
+enough. The n row never waits, and a GRU layer of four-group rows runs at the
+array's rate. The scaling by r (Q14, at most 1.0) has its own two-stage multiplier
+with a fixed rounding point and needs no saturation.
 
 The cell update keeps i, f and g (or r and z) of the current cell, takes c_t-1 (or
 GRU h_t-1) from the state manager chunk by chunk, computes the new state and h, and
-assembles one whole column. A column goes to the state manager (h, output and cell
+assembles one whole column. Gate chunks and previous values each enter through a
+two-entry buffer whose ready is a register, so neither ready depends on the cell's
+own logic in the same cycle. A column goes to the state manager (h, output and cell
 record as the layer needs), or for a projected LSTM's m_t into the claimed operand
 half. The m_t half has no write mask, so the cell update writes whole columns only.
 

@@ -20,15 +20,15 @@ module bnp_act
   localparam int RQ_LATENCY = 5;
   localparam int FN_LATENCY = 5;
   localparam int SCALE_LATENCY = 2;
-  // The side path leaves an r chunk's sigmoid at ST_R_OUT. An n chunk reads it at
-  // ST_SCALE, which lies far enough behind that an n row two rows after its r row
-  // never waits when rows come at the full rate of one per ACT_CHUNKS cycles.
+  // The side path leaves an r chunk's sigmoid at ST_R_OUT, and an n chunk reads it
+  // at ST_SCALE. The z row lies between the two, so an n chunk issues at least
+  // 2 * ACT_CHUNKS cycles after the r chunk of its cell, and ST_SCALE is placed so
+  // that this is always enough. n rows never wait.
   localparam int ST_PARTS = RQ_LATENCY;
   localparam int ST_R_OUT = ST_PARTS + 2 + FN_LATENCY;
   localparam int R_SPACING = 2 * ACT_CHUNKS;
   localparam int ST_SCALE = (ST_R_OUT - R_SPACING + 1 > ST_PARTS) ?
       ST_R_OUT - R_SPACING + 1 : ST_PARTS;
-  localparam int R_WAIT = ST_R_OUT - ST_SCALE;
   localparam int ST_GATED = ST_SCALE + SCALE_LATENCY;
   localparam int ST_SUM = ST_GATED + 1;
   localparam int ST_CLAMP = ST_SUM + 1;
@@ -42,13 +42,6 @@ module bnp_act
   localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
   localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
 
-  typedef enum logic [1:0] {
-    CMD_EMPTY,
-    CMD_LIVE,
-    CMD_FINISHED,
-    CMD_KILLED
-  } cmd_state_e;
-
   typedef struct packed {
     layer_type_e ltype;
     fc_act_e fc_act;
@@ -56,12 +49,6 @@ module bnp_act
     requant_t proj_rq;
     requant_t out_rq;
   } act_params_t;
-
-  typedef struct packed {
-    cmd_state_e state;
-    logic [TAG_W-1:0] tag;
-    act_params_t params;
-  } act_cmd_t;
 
   typedef enum logic [1:0] {
     OUT_GATE,
@@ -76,7 +63,6 @@ module bnp_act
     logic [CHUNK_W-1:0] chunk;
     logic ends_step;
     logic gru_r;
-    logic gru_z;
     logic gru_n;
     logic tanh_sel;
     out_kind_e out_kind;
@@ -86,81 +72,70 @@ module bnp_act
 
   logic enable_q;
 
-  // Command queue
-  act_cmd_t [1:0] queue_q;
-  act_cmd_t [1:0] queue_event;
-  act_cmd_t [1:0] queue_next;
+  // Command queue. A step finishes the cycle after its last chunk leaves, and a
+  // killed step has nothing left inside, so it is reported at once.
+  act_params_t cmd_params;
+  logic [1:0] queue_valid;
+  logic [1:0][TAG_W-1:0] queue_tag;
+  act_params_t [1:0] queue_params;
+  logic [1:0] queue_drop;
+  logic [1:0] finish_q;
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
-  logic report;
 
-  assign step.cmd_ready = queue_q[1].state == CMD_EMPTY;
-  assign report = queue_q[0].state == CMD_FINISHED || queue_q[0].state == CMD_KILLED;
+  assign cmd_params.ltype = step.cmd.ltype;
+  assign cmd_params.fc_act = step.cmd.fc_act;
+  assign cmd_params.gate_rq = step.cmd.gate_rq;
+  assign cmd_params.proj_rq = step.cmd.proj_rq;
+  assign cmd_params.out_rq = step.cmd.out_rq;
 
-  always_comb begin
-    queue_event = queue_q;
-    for (int entry = 0; entry < 2; entry++) begin
-      if (step.kill_valid && queue_q[entry].tag == step.kill_tag &&
-          (queue_q[entry].state == CMD_LIVE || queue_q[entry].state == CMD_FINISHED)) begin
-        queue_event[entry].state = CMD_KILLED;
-      end else if (finish_valid && queue_q[entry].tag == finish_tag &&
-                   queue_q[entry].state == CMD_LIVE) begin
-        queue_event[entry].state = CMD_FINISHED;
-      end
-    end
-
-    queue_next = queue_event;
-    if (report) begin
-      queue_next[0] = queue_event[1];
-      queue_next[1].state = CMD_EMPTY;
-    end
-
-    if (step.cmd_valid) begin
-      if (queue_next[0].state == CMD_EMPTY) begin
-        queue_next[0].state = CMD_LIVE;
-        queue_next[0].tag = step.cmd.tag;
-        queue_next[0].params.ltype = step.cmd.ltype;
-        queue_next[0].params.fc_act = step.cmd.fc_act;
-        queue_next[0].params.gate_rq = step.cmd.gate_rq;
-        queue_next[0].params.proj_rq = step.cmd.proj_rq;
-        queue_next[0].params.out_rq = step.cmd.out_rq;
-      end else begin
-        queue_next[1].state = CMD_LIVE;
-        queue_next[1].tag = step.cmd.tag;
-        queue_next[1].params.ltype = step.cmd.ltype;
-        queue_next[1].params.fc_act = step.cmd.fc_act;
-        queue_next[1].params.gate_rq = step.cmd.gate_rq;
-        queue_next[1].params.proj_rq = step.cmd.proj_rq;
-        queue_next[1].params.out_rq = step.cmd.out_rq;
-      end
-    end
-  end
+  // Queue state the unit does not need is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bnp_step_queue #(
+      .payload_t(act_params_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_params),
+      .finish(finish_q),
+      .idle(2'b11),
+      .error_valid(2'b00),
+      .error_status({ST_OK, ST_OK}),
+      .head(),
+      .push(),
+      .push_index(),
+      .pop(),
+      .entry_valid(queue_valid),
+      .entry_tag(queue_tag),
+      .entry_payload(queue_params),
+      .entry_drop(queue_drop),
+      .kill_hit()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_q <= '0;
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
+      finish_q <= '0;
     end else begin
-      queue_q <= queue_next;
-      step.done_valid <= report;
-      step.done_tag <= queue_q[0].tag;
-      step.done_status <= queue_event[0].state == CMD_KILLED ? ST_ABORTED : ST_OK;
+      for (int entry = 0; entry < 2; entry++) begin
+        finish_q[entry] <= finish_valid && queue_valid[entry] && !queue_drop[entry] &&
+            queue_tag[entry] == finish_tag;
+      end
     end
   end
 
   // Row lookup
-  logic match_head;
-  logic match_next;
+  logic match_first;
+  logic match_second;
   logic row_live;
   act_params_t row_cmd;
 
-  assign match_head = queue_q[0].state == CMD_LIVE && queue_q[0].tag == row.meta.tag;
-  assign match_next = queue_q[1].state == CMD_LIVE && queue_q[1].tag == row.meta.tag;
-  assign row_live = (match_head || match_next) &&
+  assign match_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == row.meta.tag;
+  assign match_second = queue_valid[1] && !queue_drop[1] && queue_tag[1] == row.meta.tag;
+  assign row_live = (match_first || match_second) &&
       !(step.kill_valid && step.kill_tag == row.meta.tag);
-  assign row_cmd = match_head ? queue_q[0].params : queue_q[1].params;
+  assign row_cmd = match_first ? queue_params[0] : queue_params[1];
 
   // Row parameters
   item_t row_item;
@@ -188,7 +163,6 @@ module bnp_act
         row_item.out_kind = OUT_GATE;
         if (row_cmd.ltype == LT_GRU) begin
           row_item.gru_r = row.meta.gate == GATE_R;
-          row_item.gru_z = row.meta.gate == GATE_Z;
           row_item.gru_n = row.meta.gate == GATE_N;
           row_item.tanh_sel = row.meta.gate == GATE_N;
         end else begin
@@ -222,67 +196,36 @@ module bnp_act
   item_t [STAGES-1:0] item_next;
   logic [CHUNK_W-1:0] chunk_q;
   logic [CHUNK_W-1:0] chunk_next;
-  logic ready_q;
-  logic ready_next;
-  logic after_z_q;
   logic [TAG_W-1:0] issue_tag_q;
-  logic row_killed;
-  logic row_taken;
-  logic row_stays;
-  logic row_wait;
-  logic issue;
+  logic ready_q;
   logic next_enable;
-  logic next_may_be_n;
-  logic next_wait;
-
-  // An n chunk waits while the r chunk of its cell is still too close ahead
-  function automatic logic r_pending(input item_t [STAGES-1:0] items,
-                                     input logic [CHUNK_W-1:0] chunk);
-    logic pending;
-    pending = 1'b0;
-    for (int stage = 0; stage < R_WAIT; stage++) begin
-      pending = pending || (items[stage].valid && items[stage].gru_r && items[stage].chunk == chunk);
-    end
-    return pending;
-  endfunction
+  logic issue;
 
   assign row.ready = ready_q;
-  assign row_killed = step.kill_valid && step.kill_tag == row.meta.tag;
-  assign row_taken = row.valid && ready_q;
-  assign row_stays = row.valid && !row_taken && !row_killed;
-  assign row_wait = row_item.gru_n && r_pending(item_q, chunk_q);
-  assign issue = row.valid && (chunk_q == LAST_CHUNK ? ready_q : enable_q && !row_wait);
+  assign issue = row.valid && (chunk_q == LAST_CHUNK ? ready_q : enable_q);
 
   // A killed row may vanish from the hold register in its kill cycle, so the count
   // also restarts on a kill of the tag that issued last.
   always_comb begin
     chunk_next = chunk_q;
-    if ((row.valid && row_killed) || (step.kill_valid && step.kill_tag == issue_tag_q)) begin
+    if (step.kill_valid && ((row.valid && step.kill_tag == row.meta.tag) ||
+                            step.kill_tag == issue_tag_q)) begin
       chunk_next = '0;
     end else if (issue) begin
       chunk_next = chunk_q == LAST_CHUNK ? '0 : chunk_q + CHUNK_W'(1);
     end
   end
 
-  // Ready for next cycle. A row not seen yet can be an n row only right after a z row.
-  assign next_may_be_n = row_stays ? row_item.gru_n : row.valid ? row_item.gru_z : after_z_q;
-  assign next_wait = next_may_be_n && r_pending(item_next, chunk_next);
-  assign ready_next = next_enable && chunk_next == LAST_CHUNK && !next_wait;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_q <= '0;
-      ready_q <= 1'b0;
-      after_z_q <= 1'b0;
       issue_tag_q <= '0;
+      ready_q <= 1'b0;
     end else begin
       chunk_q <= chunk_next;
-      ready_q <= ready_next;
+      ready_q <= next_enable && chunk_next == LAST_CHUNK;
       if (issue) begin
         issue_tag_q <= row.meta.tag;
-      end
-      if (row.valid) begin
-        after_z_q <= row_item.gru_z;
       end
     end
   end

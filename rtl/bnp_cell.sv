@@ -41,23 +41,10 @@ module bnp_cell
   localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
   localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
 
-  typedef enum logic [1:0] {
-    CMD_EMPTY,
-    CMD_LIVE,
-    CMD_FINISHED,
-    CMD_KILLED
-  } cmd_state_e;
-
   typedef struct packed {
     layer_type_e ltype;
     requant_t out_rq;
   } cell_params_t;
-
-  typedef struct packed {
-    cmd_state_e state;
-    logic [TAG_W-1:0] tag;
-    cell_params_t params;
-  } cell_cmd_t;
 
   typedef enum logic [1:0] {
     IN_DROP,
@@ -107,61 +94,53 @@ module bnp_cell
 
   logic enable_q;
 
-  // Command queue
-  cell_cmd_t [1:0] queue_q;
-  cell_cmd_t [1:0] queue_event;
-  cell_cmd_t [1:0] queue_next;
+  // Command queue. A step finishes the cycle after its last column leaves, and a
+  // killed step has nothing left inside, so it is reported at once.
+  cell_params_t cmd_params;
+  logic [1:0] queue_valid;
+  logic [1:0][TAG_W-1:0] queue_tag;
+  cell_params_t [1:0] queue_params;
+  logic [1:0] queue_drop;
+  logic [1:0] finish_q;
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
-  logic report;
 
-  assign step.cmd_ready = queue_q[1].state == CMD_EMPTY;
-  assign report = queue_q[0].state == CMD_FINISHED || queue_q[0].state == CMD_KILLED;
+  assign cmd_params.ltype = step.cmd.ltype;
+  assign cmd_params.out_rq = step.cmd.out_rq;
 
-  always_comb begin
-    queue_event = queue_q;
-    for (int entry = 0; entry < 2; entry++) begin
-      if (step.kill_valid && queue_q[entry].tag == step.kill_tag &&
-          (queue_q[entry].state == CMD_LIVE || queue_q[entry].state == CMD_FINISHED)) begin
-        queue_event[entry].state = CMD_KILLED;
-      end else if (finish_valid && queue_q[entry].tag == finish_tag &&
-                   queue_q[entry].state == CMD_LIVE) begin
-        queue_event[entry].state = CMD_FINISHED;
-      end
-    end
-
-    queue_next = queue_event;
-    if (report) begin
-      queue_next[0] = queue_event[1];
-      queue_next[1].state = CMD_EMPTY;
-    end
-
-    if (step.cmd_valid) begin
-      if (queue_next[0].state == CMD_EMPTY) begin
-        queue_next[0].state = CMD_LIVE;
-        queue_next[0].tag = step.cmd.tag;
-        queue_next[0].params.ltype = step.cmd.ltype;
-        queue_next[0].params.out_rq = step.cmd.out_rq;
-      end else begin
-        queue_next[1].state = CMD_LIVE;
-        queue_next[1].tag = step.cmd.tag;
-        queue_next[1].params.ltype = step.cmd.ltype;
-        queue_next[1].params.out_rq = step.cmd.out_rq;
-      end
-    end
-  end
+  // Queue state the unit does not need is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bnp_step_queue #(
+      .payload_t(cell_params_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_params),
+      .finish(finish_q),
+      .idle(2'b11),
+      .error_valid(2'b00),
+      .error_status({ST_OK, ST_OK}),
+      .head(),
+      .push(),
+      .push_index(),
+      .pop(),
+      .entry_valid(queue_valid),
+      .entry_tag(queue_tag),
+      .entry_payload(queue_params),
+      .entry_drop(queue_drop),
+      .kill_hit()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_q <= '0;
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
+      finish_q <= '0;
     end else begin
-      queue_q <= queue_next;
-      step.done_valid <= report;
-      step.done_tag <= queue_q[0].tag;
-      step.done_status <= queue_event[0].state == CMD_KILLED ? ST_ABORTED : ST_OK;
+      for (int entry = 0; entry < 2; entry++) begin
+        finish_q[entry] <= finish_valid && queue_valid[entry] && !queue_drop[entry] &&
+            queue_tag[entry] == finish_tag;
+      end
     end
   end
 
@@ -222,23 +201,19 @@ module bnp_cell
   );
 
   // Tag lookups
-  function automatic logic tag_live(input cell_cmd_t [1:0] queue, input logic [TAG_W-1:0] tag);
-    return (queue[0].state == CMD_LIVE && queue[0].tag == tag) ||
-        (queue[1].state == CMD_LIVE && queue[1].tag == tag);
+  function automatic logic tag_live(input logic [TAG_W-1:0] tag);
+    return (queue_valid[0] && !queue_drop[0] && queue_tag[0] == tag) ||
+        (queue_valid[1] && !queue_drop[1] && queue_tag[1] == tag);
   endfunction
 
   logic gate_live;
   logic cstate_live;
   cell_params_t gate_cmd;
 
-  assign gate_live = tag_live(
-      queue_q, gate_tag
-  ) && !(step.kill_valid && step.kill_tag == gate_tag);
-  assign cstate_live = tag_live(
-      queue_q, cstate_tag
-  ) && !(step.kill_valid && step.kill_tag == cstate_tag);
-  assign gate_cmd = (queue_q[0].state == CMD_LIVE && queue_q[0].tag == gate_tag) ?
-      queue_q[0].params : queue_q[1].params;
+  assign gate_live = tag_live(gate_tag) && !(step.kill_valid && step.kill_tag == gate_tag);
+  assign cstate_live = tag_live(cstate_tag) && !(step.kill_valid && step.kill_tag == cstate_tag);
+  assign gate_cmd = (queue_valid[0] && !queue_drop[0] && queue_tag[0] == gate_tag) ?
+      queue_params[0] : queue_params[1];
 
   // Intake
   intake_e intake;
