@@ -189,9 +189,9 @@ queue.
   half is released two cycles later, after that read has left the RAM.
 * For a projected step, ``proj_ready`` rises when the cell update has written the
   step's last m_t. That costs about 50 cycles, because the last rows are still in
-  the activation pipeline (24 stages) and the cell pipeline (18 stages) when the
-  array finishes them. ``proj_end``
-  releases the m_t half.
+  the activation pipeline (21 stages at full size, 27 at pnr size) and the cell
+  pipeline (18 stages behind its input buffer) when the array finishes them.
+  ``proj_end`` releases the m_t half.
 
 So a projected step's projection phase overlaps the next step's load, and a half is
 never written by two steps or read while it is written.
