@@ -148,7 +148,9 @@ add, saturation and sigmoid, and its values are kept per chunk. The z row lies
 between r and n, so an n chunk issues at least ``2 * ACT_CHUNKS`` cycles after the r
 chunk of its cell, and the scaling stage is placed late enough that this is always
 enough. The n row never waits, and a GRU layer of four-group rows runs at the
-array's rate. The scaling by r (Q14, at most 1.0) has its own two-stage multiplier
+array's rate. At full size 144 such rows take 601 cycles from the first array cycle
+to the last chunk, which is their 576 array cycles plus the unit's 25-cycle depth
+for a row (``make test-act_gru_rate``). The scaling by r (Q14, at most 1.0) has its own two-stage multiplier
 with a fixed rounding point and needs no saturation.
 
 The cell update keeps i, f and g (or r and z) of the current cell, takes c_t-1 (or
