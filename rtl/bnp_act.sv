@@ -83,11 +83,11 @@ module bnp_act
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
-  assign cmd_params.ltype = step.cmd.ltype;
-  assign cmd_params.fc_act = step.cmd.fc_act;
+  assign cmd_params.ltype   = step.cmd.ltype;
+  assign cmd_params.fc_act  = step.cmd.fc_act;
   assign cmd_params.gate_rq = step.cmd.gate_rq;
   assign cmd_params.proj_rq = step.cmd.proj_rq;
-  assign cmd_params.out_rq = step.cmd.out_rq;
+  assign cmd_params.out_rq  = step.cmd.out_rq;
 
   // Queue state the unit does not need is left open
   /* verilator lint_off PINCONNECTEMPTY */

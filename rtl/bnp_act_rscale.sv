@@ -4,11 +4,11 @@
 module bnp_act_rscale
   import bnp_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            enable,
-    input  logic signed [        MID_W-1:0] value,
-    input  logic signed [    ACT_OUT_W-1:0] scale,
-    output logic signed [        MID_W-1:0] result
+    input  logic                        clk,
+    input  logic                        enable,
+    input  logic signed [    MID_W-1:0] value,
+    input  logic signed [ACT_OUT_W-1:0] scale,
+    output logic signed [    MID_W-1:0] result
 );
 
   localparam int FRAC = ACT_OUT_FRAC;

@@ -92,13 +92,20 @@ module bnp_act_sva
   // A row stays in the hold register until taken. A row of a killed step may be
   // withdrawn from its kill cycle on, but no other row takes its place in that cycle.
   a_row_held :
-  assert property (row_valid && !row_ready |=> !row_valid ||
-                   ($stable(row_meta) && $stable(row_acc_x) && $stable(row_acc_h)));
+  assert property (row_valid && !row_ready |=> !row_valid || ($stable(
+      row_meta
+  ) && $stable(
+      row_acc_x
+  ) && $stable(
+      row_acc_h
+  )));
 
   a_row_withdrawn_only_on_kill :
-  assert property (row_valid && !row_ready |=> row_valid ||
-                   (kill_valid && kill_tag == $past(row_meta.tag)) ||
-                   $past(kill_valid && kill_tag == row_meta.tag));
+  assert property (row_valid && !row_ready |=> row_valid || (kill_valid && kill_tag == $past(
+      row_meta.tag
+  )) || $past(
+      kill_valid && kill_tag == row_meta.tag
+  ));
 
   // A row leaves the hold register exactly when its last chunk issues
   a_row_taken_at_last_chunk :

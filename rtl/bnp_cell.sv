@@ -105,7 +105,7 @@ module bnp_cell
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
-  assign cmd_params.ltype = step.cmd.ltype;
+  assign cmd_params.ltype  = step.cmd.ltype;
   assign cmd_params.out_rq = step.cmd.out_rq;
 
   // Queue state the unit does not need is left open

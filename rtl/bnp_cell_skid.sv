@@ -52,7 +52,7 @@ module bnp_cell_skid
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
-      tag_q <= '0;
+      tag_q   <= '0;
       count_q <= '0;
       ready_q <= 1'b0;
     end else begin
@@ -61,11 +61,11 @@ module bnp_cell_skid
       valid_q <= valid_kept;
       if (pop) begin
         valid_q[0] <= valid_kept[1];
-        tag_q[0] <= tag_q[1];
+        tag_q[0]   <= tag_q[1];
       end
       if (push) begin
         valid_q[int'(count_q)-int'(pop)] <= !(kill_valid && kill_tag == in_tag);
-        tag_q[int'(count_q)-int'(pop)] <= in_tag;
+        tag_q[int'(count_q)-int'(pop)]   <= in_tag;
       end
     end
   end

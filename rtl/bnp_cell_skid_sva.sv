@@ -15,9 +15,7 @@ module bnp_cell_skid_sva
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_count_bound :
+  default disable iff (!rst_n); a_count_bound :
   assert property (count <= 2'd2);
 
   a_ready_means_room :
