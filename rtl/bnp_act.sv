@@ -4,7 +4,9 @@
 // and the output requantization of FC rows. Every row kind takes the same path, so
 // chunks leave in the order they entered. A stall from the cell update freezes the
 // whole pipeline through a registered enable, and a two-entry buffer at the output
-// catches the chunk that was already on its way.
+// catches the chunk that was already on its way. GRU r rows also take a short side
+// path to a sigmoid of their own, so their values are ready before the n row of the
+// same cell reaches its scaling stage.
 module bnp_act
   import bnp_pkg::*;
 (
@@ -17,8 +19,17 @@ module bnp_act
 
   localparam int RQ_LATENCY = 5;
   localparam int FN_LATENCY = 5;
+  localparam int SCALE_LATENCY = 2;
+  // The side path leaves an r chunk's sigmoid at ST_R_OUT, and an n chunk reads it
+  // at ST_SCALE. The z row lies between the two, so an n chunk issues at least
+  // 2 * ACT_CHUNKS cycles after the r chunk of its cell, and ST_SCALE is placed so
+  // that this is always enough. n rows never wait.
   localparam int ST_PARTS = RQ_LATENCY;
-  localparam int ST_GATED = ST_PARTS + RQ_LATENCY;
+  localparam int ST_R_OUT = ST_PARTS + 2 + FN_LATENCY;
+  localparam int R_SPACING = 2 * ACT_CHUNKS;
+  localparam int ST_SCALE = (ST_R_OUT - R_SPACING + 1 > ST_PARTS) ?
+      ST_R_OUT - R_SPACING + 1 : ST_PARTS;
+  localparam int ST_GATED = ST_SCALE + SCALE_LATENCY;
   localparam int ST_SUM = ST_GATED + 1;
   localparam int ST_CLAMP = ST_SUM + 1;
   localparam int ST_ACT = ST_CLAMP + FN_LATENCY;
@@ -27,18 +38,9 @@ module bnp_act
   localparam int STAGES = ST_OUT + 1;
   localparam int FIFO_DEPTH = 2;
   localparam int SUM_W = MID_W + 1;
-  localparam int R_W = ACT_OUT_FRAC + 1;
-  localparam int R_SHIFT = ACT_OUT_FRAC;
   localparam logic [CHUNK_W-1:0] LAST_CHUNK = CHUNK_W'(ACT_CHUNKS - 1);
   localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
   localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
-
-  typedef enum logic [1:0] {
-    CMD_EMPTY,
-    CMD_LIVE,
-    CMD_FINISHED,
-    CMD_KILLED
-  } cmd_state_e;
 
   typedef struct packed {
     layer_type_e ltype;
@@ -47,12 +49,6 @@ module bnp_act
     requant_t proj_rq;
     requant_t out_rq;
   } act_params_t;
-
-  typedef struct packed {
-    cmd_state_e state;
-    logic [TAG_W-1:0] tag;
-    act_params_t params;
-  } act_cmd_t;
 
   typedef enum logic [1:0] {
     OUT_GATE,
@@ -76,81 +72,70 @@ module bnp_act
 
   logic enable_q;
 
-  // Command queue
-  act_cmd_t [1:0] queue_q;
-  act_cmd_t [1:0] queue_event;
-  act_cmd_t [1:0] queue_next;
+  // Command queue. A step finishes the cycle after its last chunk leaves, and a
+  // killed step has nothing left inside, so it is reported at once.
+  act_params_t cmd_params;
+  logic [1:0] queue_valid;
+  logic [1:0][TAG_W-1:0] queue_tag;
+  act_params_t [1:0] queue_params;
+  logic [1:0] queue_drop;
+  logic [1:0] finish_q;
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
-  logic report;
 
-  assign step.cmd_ready = queue_q[1].state == CMD_EMPTY;
-  assign report = queue_q[0].state == CMD_FINISHED || queue_q[0].state == CMD_KILLED;
+  assign cmd_params.ltype   = step.cmd.ltype;
+  assign cmd_params.fc_act  = step.cmd.fc_act;
+  assign cmd_params.gate_rq = step.cmd.gate_rq;
+  assign cmd_params.proj_rq = step.cmd.proj_rq;
+  assign cmd_params.out_rq  = step.cmd.out_rq;
 
-  always_comb begin
-    queue_event = queue_q;
-    for (int entry = 0; entry < 2; entry++) begin
-      if (step.kill_valid && queue_q[entry].tag == step.kill_tag &&
-          (queue_q[entry].state == CMD_LIVE || queue_q[entry].state == CMD_FINISHED)) begin
-        queue_event[entry].state = CMD_KILLED;
-      end else if (finish_valid && queue_q[entry].tag == finish_tag &&
-                   queue_q[entry].state == CMD_LIVE) begin
-        queue_event[entry].state = CMD_FINISHED;
-      end
-    end
-
-    queue_next = queue_event;
-    if (report) begin
-      queue_next[0] = queue_event[1];
-      queue_next[1].state = CMD_EMPTY;
-    end
-
-    if (step.cmd_valid) begin
-      if (queue_next[0].state == CMD_EMPTY) begin
-        queue_next[0].state = CMD_LIVE;
-        queue_next[0].tag = step.cmd.tag;
-        queue_next[0].params.ltype = step.cmd.ltype;
-        queue_next[0].params.fc_act = step.cmd.fc_act;
-        queue_next[0].params.gate_rq = step.cmd.gate_rq;
-        queue_next[0].params.proj_rq = step.cmd.proj_rq;
-        queue_next[0].params.out_rq = step.cmd.out_rq;
-      end else begin
-        queue_next[1].state = CMD_LIVE;
-        queue_next[1].tag = step.cmd.tag;
-        queue_next[1].params.ltype = step.cmd.ltype;
-        queue_next[1].params.fc_act = step.cmd.fc_act;
-        queue_next[1].params.gate_rq = step.cmd.gate_rq;
-        queue_next[1].params.proj_rq = step.cmd.proj_rq;
-        queue_next[1].params.out_rq = step.cmd.out_rq;
-      end
-    end
-  end
+  // Queue state the unit does not need is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bnp_step_queue #(
+      .payload_t(act_params_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .cmd_payload(cmd_params),
+      .finish(finish_q),
+      .idle(2'b11),
+      .error_valid(2'b00),
+      .error_status({ST_OK, ST_OK}),
+      .head(),
+      .push(),
+      .push_index(),
+      .pop(),
+      .entry_valid(queue_valid),
+      .entry_tag(queue_tag),
+      .entry_payload(queue_params),
+      .entry_drop(queue_drop),
+      .kill_hit()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_q <= '0;
-      step.done_valid <= 1'b0;
-      step.done_tag <= '0;
-      step.done_status <= ST_OK;
+      finish_q <= '0;
     end else begin
-      queue_q <= queue_next;
-      step.done_valid <= report;
-      step.done_tag <= queue_q[0].tag;
-      step.done_status <= queue_event[0].state == CMD_KILLED ? ST_ABORTED : ST_OK;
+      for (int entry = 0; entry < 2; entry++) begin
+        finish_q[entry] <= finish_valid && queue_valid[entry] && !queue_drop[entry] &&
+            queue_tag[entry] == finish_tag;
+      end
     end
   end
 
   // Row lookup
-  logic match_head;
-  logic match_next;
+  logic match_first;
+  logic match_second;
   logic row_live;
   act_params_t row_cmd;
 
-  assign match_head = queue_q[0].state == CMD_LIVE && queue_q[0].tag == row.meta.tag;
-  assign match_next = queue_q[1].state == CMD_LIVE && queue_q[1].tag == row.meta.tag;
-  assign row_live = (match_head || match_next) &&
+  assign match_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == row.meta.tag;
+  assign match_second = queue_valid[1] && !queue_drop[1] && queue_tag[1] == row.meta.tag;
+  assign row_live = (match_first || match_second) &&
       !(step.kill_valid && step.kill_tag == row.meta.tag);
-  assign row_cmd = match_head ? queue_q[0].params : queue_q[1].params;
+  assign row_cmd = match_first ? queue_params[0] : queue_params[1];
 
   // Row parameters
   item_t row_item;
@@ -204,40 +189,44 @@ module bnp_act
     endcase
   end
 
-  // Issue, one chunk per cycle. The n row of a GRU cell waits until the r row of
-  // the same cell has left the sigmoid, because it scales by those r values.
+  // Issue, one chunk per cycle. row.ready is a register: it is set for the cycle in
+  // which the last chunk of the row in the hold register will issue, so a row leaves
+  // the hold register exactly when its last chunk enters the pipeline.
   item_t [STAGES-1:0] item_q;
   item_t [STAGES-1:0] item_next;
   logic [CHUNK_W-1:0] chunk_q;
-  logic [CHUNK_W-1:0] chunk_now;
-  logic [TAG_W-1:0] chunk_tag_q;
-  logic r_busy;
+  logic [CHUNK_W-1:0] chunk_next;
+  logic [TAG_W-1:0] issue_tag_q;
+  logic ready_q;
+  logic next_enable;
   logic issue;
 
+  assign row.ready = ready_q;
+  assign issue = row.valid && (chunk_q == LAST_CHUNK ? ready_q : enable_q);
+
+  // A killed row may vanish from the hold register in its kill cycle, so the count
+  // also restarts on a kill of the tag that issued last.
   always_comb begin
-    r_busy = 1'b0;
-    for (int stage = 0; stage <= ST_ACT; stage++) begin
-      r_busy = r_busy || (item_q[stage].valid && item_q[stage].gru_r);
+    chunk_next = chunk_q;
+    if (step.kill_valid && ((row.valid && step.kill_tag == row.meta.tag) ||
+                            step.kill_tag == issue_tag_q)) begin
+      chunk_next = '0;
+    end else if (issue) begin
+      chunk_next = chunk_q == LAST_CHUNK ? '0 : chunk_q + CHUNK_W'(1);
     end
   end
-
-  // A row of another tag starts at chunk 0 even if the kill of a half-issued row
-  // arrives in the same cycle.
-  assign chunk_now = row.meta.tag == chunk_tag_q ? chunk_q : '0;
-  assign issue = enable_q && row.valid && row_live && !(row_item.gru_n && r_busy);
-  assign row.ready = (issue && chunk_now == LAST_CHUNK) || (row.valid && !row_live);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_q <= '0;
-      chunk_tag_q <= '0;
-    end else if (row.valid && row.ready) begin
-      chunk_q <= '0;
-    end else if (issue) begin
-      chunk_q <= chunk_now + CHUNK_W'(1);
-      chunk_tag_q <= row.meta.tag;
-    end else if (step.kill_valid && step.kill_tag == chunk_tag_q) begin
-      chunk_q <= '0;
+      issue_tag_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      chunk_q <= chunk_next;
+      ready_q <= next_enable && chunk_next == LAST_CHUNK;
+      if (issue) begin
+        issue_tag_q <= row.meta.tag;
+      end
     end
   end
 
@@ -246,8 +235,8 @@ module bnp_act
     item_next = item_q;
     if (enable_q) begin
       item_next[0] = row_item;
-      item_next[0].valid = issue;
-      item_next[0].chunk = chunk_now;
+      item_next[0].valid = issue && row_live;
+      item_next[0].chunk = chunk_q;
       for (int stage = 1; stage < STAGES; stage++) begin
         item_next[stage] = item_q[stage-1];
       end
@@ -278,8 +267,8 @@ module bnp_act
   always_ff @(posedge clk) begin
     if (enable_q) begin
       for (int lane = 0; lane < ACT_LANES; lane++) begin
-        sx_0[lane] <= row.acc_x[int'(chunk_now)*ACT_LANES+lane];
-        sh_0[lane] <= row.acc_h[int'(chunk_now)*ACT_LANES+lane];
+        sx_0[lane] <= row.acc_x[int'(chunk_q)*ACT_LANES+lane];
+        sh_0[lane] <= row.acc_h[int'(chunk_q)*ACT_LANES+lane];
       end
       x_mult_0  <= x_mult;
       x_shift_0 <= x_shift;
@@ -305,18 +294,21 @@ module bnp_act
     logic signed [MID_W-1:0] qh;
     logic signed [MID_W-1:0] qh_gated;
     logic signed [MID_W-1:0] qx_delay[ST_PARTS+1:ST_GATED];
-    logic [MULT_W-1:0] gate_mult;
-    logic [SHIFT_W-1:0] gate_shift;
-    logic signed [SUM_W-1:0] sum_11;
-    logic signed [ACT_IN_W-1:0] act_in_12;
-    logic signed [W8_W-1:0] linear_12;
+    logic signed [MID_W-1:0] qh_scale_in;
+    logic signed [ACT_OUT_W-1:0] gate_scale;
+    logic signed [SUM_W-1:0] r_sum;
+    logic signed [ACT_IN_W-1:0] r_in;
+    logic signed [ACT_OUT_W-1:0] r_activated;
+    logic signed [SUM_W-1:0] pre_sum;
+    logic signed [ACT_IN_W-1:0] act_in;
+    logic signed [W8_W-1:0] linear;
     logic signed [W8_W-1:0] linear_delay[ST_CLAMP+1:ST_ACT];
     logic signed [ACT_OUT_W-1:0] activated;
     logic signed [ACC_W-1:0] scale_in;
     logic [MULT_W-1:0] scale_mult;
     logic [SHIFT_W-1:0] scale_shift;
     logic signed [MID_W-1:0] scaled;
-    logic [ACT_CHUNKS-1:0][R_W-1:0] r_value;
+    logic [ACT_CHUNKS-1:0][ACT_OUT_W-1:0] r_value;
     logic [ACT_OUT_W-1:0] lane_out;
 
     // Input and recurrent parts
@@ -338,17 +330,60 @@ module bnp_act
         .result(qh)
     );
 
-    // GRU n scales its recurrent part by r; every other row passes through as 1.0
-    assign gate_mult = item_q[ST_PARTS].gru_n ?
-        MULT_W'(r_value[item_q[ST_PARTS].chunk]) : MULT_W'(1);
-    assign gate_shift = item_q[ST_PARTS].gru_n ? SHIFT_W'(R_SHIFT) : '0;
+    // Side path of r rows: add, saturate and sigmoid without the scaling
+    always_ff @(posedge clk) begin
+      if (enable_q) begin
+        r_sum <= SUM_W'(qx) + SUM_W'(qh);
+        if (r_sum > SUM_W'(ACT_MAX)) begin
+          r_in <= ACT_MAX;
+        end else if (r_sum < -SUM_W'(ACT_MAX)) begin
+          r_in <= -ACT_MAX;
+        end else begin
+          r_in <= ACT_IN_W'(r_sum);
+        end
+      end
+    end
 
-    bnp_act_rq u_rq_gate (
+    bnp_act_fn u_fn_r (
         .clk(clk),
         .enable(enable_q),
-        .value(ACC_W'(qh)),
-        .mult(gate_mult),
-        .shift(gate_shift),
+        .tanh_sel(1'b0),
+        .a(r_in),
+        .y(r_activated)
+    );
+
+    always_ff @(posedge clk) begin
+      if (enable_q && item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r) begin
+        r_value[item_q[ST_R_OUT].chunk] <= r_activated;
+      end
+    end
+
+    // GRU n scales its recurrent part by r; every other row passes through as 1.0
+    if (ST_SCALE > ST_PARTS) begin : g_qh_delay
+      logic signed [MID_W-1:0] qh_delay[ST_PARTS+1:ST_SCALE];
+
+      always_ff @(posedge clk) begin
+        if (enable_q) begin
+          qh_delay[ST_PARTS+1] <= qh;
+          for (int stage = ST_PARTS + 2; stage <= ST_SCALE; stage++) begin
+            qh_delay[stage] <= qh_delay[stage-1];
+          end
+        end
+      end
+
+      assign qh_scale_in = qh_delay[ST_SCALE];
+    end else begin : g_qh_now
+      assign qh_scale_in = qh;
+    end
+
+    assign gate_scale = item_q[ST_SCALE].gru_n ?
+        r_value[item_q[ST_SCALE].chunk] : ACT_OUT_W'(ACT_ONE);
+
+    bnp_act_rscale u_rscale (
+        .clk(clk),
+        .enable(enable_q),
+        .value(qh_scale_in),
+        .scale(gate_scale),
         .result(qh_gated)
     );
 
@@ -364,28 +399,28 @@ module bnp_act
     // Add and saturate once
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        sum_11 <= SUM_W'(qx_delay[ST_GATED]) + SUM_W'(qh_gated);
+        pre_sum <= SUM_W'(qx_delay[ST_GATED]) + SUM_W'(qh_gated);
       end
     end
 
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        if (sum_11 > SUM_W'(ACT_MAX)) begin
-          act_in_12 <= ACT_MAX;
-        end else if (sum_11 < -SUM_W'(ACT_MAX)) begin
-          act_in_12 <= -ACT_MAX;
+        if (pre_sum > SUM_W'(ACT_MAX)) begin
+          act_in <= ACT_MAX;
+        end else if (pre_sum < -SUM_W'(ACT_MAX)) begin
+          act_in <= -ACT_MAX;
         end else begin
-          act_in_12 <= ACT_IN_W'(sum_11);
+          act_in <= ACT_IN_W'(pre_sum);
         end
 
-        if (sum_11 > SUM_W'(INT8_MAX)) begin
-          linear_12 <= INT8_MAX;
-        end else if (sum_11 < 0 && item_q[ST_SUM].out_kind == OUT_RELU) begin
-          linear_12 <= '0;
-        end else if (sum_11 < -SUM_W'(INT8_MAX) - 1) begin
-          linear_12 <= -INT8_MAX - 1;
+        if (pre_sum > SUM_W'(INT8_MAX)) begin
+          linear <= INT8_MAX;
+        end else if (pre_sum < 0 && item_q[ST_SUM].out_kind == OUT_RELU) begin
+          linear <= '0;
+        end else if (pre_sum < -SUM_W'(INT8_MAX) - 1) begin
+          linear <= -INT8_MAX - 1;
         end else begin
-          linear_12 <= W8_W'(sum_11);
+          linear <= W8_W'(pre_sum);
         end
       end
     end
@@ -395,23 +430,16 @@ module bnp_act
         .clk(clk),
         .enable(enable_q),
         .tanh_sel(item_q[ST_CLAMP].tanh_sel),
-        .a(act_in_12),
+        .a(act_in),
         .y(activated)
     );
 
     always_ff @(posedge clk) begin
       if (enable_q) begin
-        linear_delay[ST_CLAMP+1] <= linear_12;
+        linear_delay[ST_CLAMP+1] <= linear;
         for (int stage = ST_CLAMP + 2; stage <= ST_ACT; stage++) begin
           linear_delay[stage] <= linear_delay[stage-1];
         end
-      end
-    end
-
-    // GRU r of the current cell, kept as the r row leaves the sigmoid
-    always_ff @(posedge clk) begin
-      if (enable_q && item_q[ST_ACT].valid && item_q[ST_ACT].gru_r) begin
-        r_value[item_q[ST_ACT].chunk] <= R_W'(activated);
       end
     end
 
@@ -452,6 +480,7 @@ module bnp_act
   assign fifo_push = enable_q && item_q[ST_OUT].valid;
   assign fifo_pop = fifo_count_q != '0 && (!fifo_item_q[fifo_read_q].valid || gate.ready);
   assign fifo_count_next = fifo_count_q + fifo_push - fifo_pop;
+  assign next_enable = int'(fifo_count_next) < FIFO_DEPTH;
 
   assign gate.valid = fifo_count_q != '0 && fifo_item_q[fifo_read_q].valid;
   assign gate.meta = fifo_item_q[fifo_read_q].meta;
@@ -487,7 +516,7 @@ module bnp_act
         fifo_item_q[fifo_write_q].valid <= 1'b0;
       end
       fifo_count_q <= fifo_count_next;
-      enable_q <= int'(fifo_count_next) < FIFO_DEPTH;
+      enable_q <= next_enable;
     end
   end
 
