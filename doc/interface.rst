@@ -43,8 +43,8 @@ Everything runs on ``clk`` at 400 MHz. Both resets are synchronous and active lo
      - in
      - 1
      -
-     - reset of the AXI4 master's bus stage, asserted together with the memory
-       system's reset (see `Block reset`_)
+     - memory-side reset, asserted together with the memory system's reset (see
+       `Memory-side reset`_)
    * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
      - 
      - 
@@ -71,8 +71,8 @@ Everything runs on ``clk`` at 400 MHz. Both resets are synchronous and active lo
 The AXI4 master issues only INCR bursts of full 64-byte beats, at most 16 beats,
 never crossing a 4 KB boundary. It keeps at most 32 reads and 16 writes
 outstanding, uses one ID per client (table below) and accepts read data of
-different IDs interleaved. ``RREADY`` and ``BREADY`` are high whenever the block is
-out of reset. Write data of a burst is sent only after its address, and every burst
+different IDs interleaved. ``RREADY`` and ``BREADY`` are high whenever both resets
+are released. Write data of a burst is sent only after its address, and every burst
 is sent only when its whole data is buffered, so ``WVALID`` does not drop inside a
 burst.
 
@@ -1010,27 +1010,112 @@ run without the tenant, and their scheduling follows the rules above.
 Block reset
 -----------
 
-``rst_n`` clears all control state of the block and every register to its reset
-value. While it is asserted the AXI4-Lite slave accepts nothing (all ready and valid
-outputs low), and the AXI4 master starts no burst and drives ``RREADY`` and
-``BREADY`` low. The register interface works from the first cycle after release.
+Both resets are synchronous and sampled at the rising edge of ``clk``. In this
+section the release edge of a reset is the first rising edge at which it is
+sampled high again, and the first cycle after release is the cycle that begins at
+that edge. A handshake completes at an edge where valid and ready are both high.
 
-The master's bus stage is reset by ``axi_rst_n``, which the system asserts with
-the memory interconnect's reset (and so at power-up together with ``rst_n``). When
-``rst_n`` alone is asserted in mid-traffic, the bus stage keeps an address that it
-is presenting valid until it is accepted, and completes every write burst whose
-address was accepted by sending its remaining beats with ``WSTRB`` zero and
-``WLAST`` in place. The memory therefore never sees a short burst.
+``rst_n`` clears all control state of the block and every register to its reset
+value. At every edge where it is sampled low, the AXI4-Lite slave holds all its
+ready and valid outputs low, so no transfer completes. Its ready outputs follow
+``rst_n`` directly, so an address or write can be accepted at the release edge and
+a register access works from the first cycle after release.
+
+The master's bus stage is reset only by ``axi_rst_n``. While ``rst_n`` alone is
+asserted in mid-traffic, the master behaves as follows:
+
+* ``RREADY`` and ``BREADY`` are low, so no response is taken.
+* No new ``ARVALID`` or ``AWVALID`` is raised. An address that was being presented
+  stays valid, with its fields unchanged, until it is accepted.
+* Every write burst whose address has been accepted is finished. Its remaining beats
+  are sent with ``WDATA`` and ``WSTRB`` zero and ``WLAST`` on the burst's last beat,
+  so the memory never sees a short burst.
 
 After ``rst_n`` alone is released and the bus stage has no beat left to send, the
 master issues nothing for a quiet period of 4,096 cycles, longer than the memory's
 worst response time. During it ``STATUS.QUIET`` is set and every R or B response
 left over from before the reset is accepted and dropped. Jobs may be posted during
 the quiet period and start after it. ``STATUS.IDLE`` reads one only after the quiet
-period. A reset in which ``axi_rst_n`` was asserted too (power-up, or a reset of
-the memory system with the block) leaves nothing outstanding, so no quiet period
-follows it and the master may issue from the first cycle after release. Software
-that can should drain every tenant before a block reset.
+period. Software that can should drain every tenant before a block reset.
+
+When both resets are asserted (power-up, or a reset of the memory system with the
+block), nothing is left outstanding and no quiet period follows. ``RREADY`` and
+``BREADY`` rise at the later of the two release edges, and ``ARVALID`` and
+``AWVALID`` may be high from the first cycle after it.
+
+Memory-side reset
+-----------------
+
+``axi_rst_n`` asserted alone resets the memory system and the master's bus stage
+while the engine keeps running on ``rst_n``. Registers, windows, rings, counters and
+the jobs in the slots are kept, and the AXI4-Lite slave works throughout.
+
+From the first edge at which ``axi_rst_n`` is sampled low until its release edge,
+the master holds ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and ``BREADY``
+low. A write burst that was partly sent is abandoned, because the memory system is
+in reset too and expects none of it.
+
+Every DMA request that a unit had made before that first edge and that has not been
+fully answered is answered as a bus error. This covers reads and writes, bursts
+already on the bus and bursts still waiting to be issued, including bursts that the
+firewall would deny. For each such request:
+
+* a read gets all its remaining beats in order, as error beats with zero data;
+* a write has all its data beats taken and dropped, and gets its response with a
+  bus error;
+* the bursts answered this way are not counted in ``READ_BYTES``, ``WRITE_BYTES``
+  or ``DENIALS``.
+
+The DMA answers one error beat per cycle for each read client and retires a write
+burst per cycle once its data is in. Every read request of the reset is answered
+within 2,048 cycles of the first edge, whether or not ``axi_rst_n`` is still low.
+A unit's new requests are taken once all its requests from before the reset have
+been answered. Those made while ``axi_rst_n`` is still low wait in the DMA and are
+sent normally after release.
+
+The bus errors end the affected jobs as in `Errors`_. Every job, of any tenant,
+that had a read or write in flight at the first edge ends with a completion record
+of status 3 (bus error) with the layer and frame of its failing step, unless it had
+already failed for another cause. A descriptor read in flight ends its job with
+status 3 and field 0, as in `Validation`_. The tenant sees the record on its completion ring,
+``JOB_ERROR`` and ``INT_STATUS.ERR`` set, ``ERRORS`` counts one, and ``irq`` rises
+if ``ERR`` is enabled. The records are written after release. A completion record
+whose own write was in flight is lost with the memory contents, but ``CRING_PROD``
+still moves and ``CPL_WRITE`` sets. Jobs without a read or write in flight at the
+first edge are not failed by the reset and go on, with their later requests held
+until release.
+
+There is no quiet period after ``axi_rst_n``, because the memory system has dropped
+everything. ``RREADY`` and ``BREADY`` are high at the release edge, and ``ARVALID``
+and ``AWVALID`` may be high from the first cycle after release. If a read burst, or a
+write burst with its data in, waited during the reset, the first of each is
+presented in that cycle.
+
+The cases below sum up which port may complete a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset asserted
+     - AXI4-Lite slave
+     - AXI4 master, AR and AW
+     - AXI4 master, W
+     - AXI4 master, R and B
+   * - ``rst_n`` alone
+     - nothing
+     - only an address presented before the reset
+     - only owed beats, zero strobes
+     - nothing
+   * - ``axi_rst_n`` alone
+     - normal
+     - nothing
+     - nothing
+     - nothing
+   * - both
+     - nothing
+     - nothing
+     - nothing
+     - nothing
 
 Limits
 ======
