@@ -3,6 +3,7 @@
 // back in order without a reorder buffer. Read addresses go out at one burst per
 // cycle with the weight stream first, and write bursts go out once buffered whole.
 // Token buckets, outstanding-request counts and the post-reset quiet period live here.
+// A memory-side reset alone makes every client answer what it holds as bus errors.
 module bnp_dma
   import bnp_pkg::*;
 (
@@ -75,10 +76,27 @@ module bnp_dma
   assign m_axi_awcache = CACHE_MODIFIABLE;
   assign m_axi_awprot  = '0;
 
-  // Responses are taken whenever the block is out of reset, and dropped in the
+  // Responses are taken whenever both resets are released, and dropped in the
   // quiet period because they belong to bursts from before the reset.
-  assign m_axi_rready  = rst_n;
-  assign m_axi_bready  = rst_n;
+  logic bus_up;
+
+  assign bus_up = rst_n && axi_rst_n;
+  assign m_axi_rready = bus_up;
+  assign m_axi_bready = bus_up;
+
+  // memory-side reset alone
+  logic bus_was_down;
+  logic flush_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_was_down <= 1'b1;
+    end else begin
+      bus_was_down <= !axi_rst_n;
+    end
+  end
+
+  assign flush_start = rst_n && !axi_rst_n && !bus_was_down;
 
   // quiet period
   logic               quiet;
@@ -153,7 +171,7 @@ module bnp_dma
   assign r_error  = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
   assign b_error  = (m_axi_bresp == RESP_SLVERR) || (m_axi_bresp == RESP_DECERR);
 
-  assign r_accept = m_axi_rvalid && rst_n && !quiet;
+  assign r_accept = m_axi_rvalid && bus_up && !quiet;
 
   always_comb begin
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -169,7 +187,7 @@ module bnp_dma
 
   always_comb begin
     for (int w = 0; w < WR_CLIENTS; w++) begin
-      b_hit[w] = m_axi_bvalid && rst_n && !quiet && (m_axi_bid == AXI_ID_W'(CL_STATE_WR + w));
+      b_hit[w] = m_axi_bvalid && bus_up && !quiet && (m_axi_bid == AXI_ID_W'(CL_STATE_WR + w));
     end
   end
 
@@ -178,6 +196,7 @@ module bnp_dma
   ) u_desc (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (desc_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -208,6 +227,7 @@ module bnp_dma
   ) u_weight (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (wgt_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -238,6 +258,7 @@ module bnp_dma
   ) u_bias (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (bias_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -268,6 +289,7 @@ module bnp_dma
   ) u_operand (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (op_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -298,6 +320,7 @@ module bnp_dma
   ) u_state_rd (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (st_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -326,6 +349,7 @@ module bnp_dma
   bnp_dma_wrport u_state_wr (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (st_wr),
       .window          (cfg.window),
       .head_addr       (wr_head_addr[0]),
@@ -357,6 +381,7 @@ module bnp_dma
   bnp_dma_wrport u_cpl (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush_start     (flush_start),
       .port            (cpl_wr),
       .window          (cfg.window),
       .head_addr       (wr_head_addr[1]),
@@ -392,7 +417,7 @@ module bnp_dma
   logic                  weight_first;
   logic [RD_CLIENTS-1:0] rotate_grant;
 
-  assign ar_open = rst_n && !quiet && ar_free && (reads_open < READS_W'(AXI_MAX_READS));
+  assign ar_open = bus_up && !quiet && ar_free && (reads_open < READS_W'(AXI_MAX_READS));
   assign weight_first = rd_offer[CL_WEIGHT];
 
   bnp_dma_rr #(
@@ -435,7 +460,7 @@ module bnp_dma
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bus_up) begin
       reads_open <= '0;
     end else begin
       reads_open <= reads_open + READS_W'(ar_load) - READS_W'(|r_done);
@@ -448,7 +473,7 @@ module bnp_dma
   logic                aw_open;
   logic                aw_accept;
 
-  assign aw_open = rst_n && !quiet && aw_free && (writes_open < WRITES_W'(AXI_MAX_WRITES));
+  assign aw_open = bus_up && !quiet && aw_free && (writes_open < WRITES_W'(AXI_MAX_WRITES));
 
   bnp_dma_rr #(
       .N(WR_CLIENTS)
@@ -473,7 +498,7 @@ module bnp_dma
   assign aw_tenant   = wr_head_tenant[aw_client];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bus_up) begin
       writes_open <= '0;
     end else begin
       writes_open <= writes_open + WRITES_W'(aw_load) - WRITES_W'(|b_hit);
@@ -517,7 +542,7 @@ module bnp_dma
   // and the bus stage sends its beats without us.
   bnp_dma_wfeed u_wfeed (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (bus_up),
       .aw_accept  (aw_accept && !quiet),
       .aw_client  (m_axi_awid == AXI_ID_W'(CL_CPL)),
       .aw_beats_m1(m_axi_awlen[BURST_W-1:0]),

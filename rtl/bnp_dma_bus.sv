@@ -52,25 +52,35 @@ module bnp_dma_bus
     output logic                  m_axi_wlast
 );
 
+  logic ar_valid;
+  logic aw_valid;
+  logic w_valid;
+
+  // The valids are masked with axi_rst_n so that none shows at the first edge of a
+  // memory-side reset, before the registers have cleared.
+  assign m_axi_arvalid = ar_valid && axi_rst_n;
+  assign m_axi_awvalid = aw_valid && axi_rst_n;
+  assign m_axi_wvalid = w_valid && axi_rst_n;
+
   // address registers
-  assign ar_free   = !m_axi_arvalid || m_axi_arready;
-  assign aw_free   = !m_axi_awvalid || m_axi_awready;
+  assign ar_free = !ar_valid || m_axi_arready;
+  assign aw_free = !aw_valid || m_axi_awready;
   assign aw_accept = m_axi_awvalid && m_axi_awready;
 
   always_ff @(posedge clk) begin
     if (!axi_rst_n) begin
-      m_axi_arvalid <= 1'b0;
-      m_axi_awvalid <= 1'b0;
+      ar_valid <= 1'b0;
+      aw_valid <= 1'b0;
     end else begin
       if (ar_load && rst_n) begin
-        m_axi_arvalid <= 1'b1;
+        ar_valid <= 1'b1;
       end else if (m_axi_arready) begin
-        m_axi_arvalid <= 1'b0;
+        ar_valid <= 1'b0;
       end
       if (aw_load && rst_n) begin
-        m_axi_awvalid <= 1'b1;
+        aw_valid <= 1'b1;
       end else if (m_axi_awready) begin
-        m_axi_awvalid <= 1'b0;
+        aw_valid <= 1'b0;
       end
     end
   end
@@ -120,22 +130,22 @@ module bnp_dma_bus
   assign zero_fill = orphan || !rst_n;
   assign in_burst = (beats_left != '0);
   assign beat_owed = in_burst || !owed_empty;
-  assign w_free = !m_axi_wvalid || m_axi_wready;
+  assign w_free = !w_valid || m_axi_wready;
   assign w_load = w_free && beat_owed && (zero_fill || feed_valid);
   assign feed_ready = w_free && beat_owed && !zero_fill;
   assign beats_after = in_burst ? beats_left - 1'b1 : owed_head;
 
   always_ff @(posedge clk) begin
     if (!axi_rst_n) begin
-      m_axi_wvalid <= 1'b0;
-      beats_left   <= '0;
-      orphan       <= 1'b0;
+      w_valid    <= 1'b0;
+      beats_left <= '0;
+      orphan     <= 1'b0;
     end else begin
       if (w_load) begin
-        m_axi_wvalid <= 1'b1;
-        beats_left   <= beats_after;
+        w_valid    <= 1'b1;
+        beats_left <= beats_after;
       end else if (m_axi_wready) begin
-        m_axi_wvalid <= 1'b0;
+        w_valid <= 1'b0;
       end
       if (!rst_n) begin
         orphan <= 1'b1;
@@ -153,6 +163,6 @@ module bnp_dma_bus
     end
   end
 
-  assign idle = !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !beat_owed;
+  assign idle = !ar_valid && !aw_valid && !w_valid && !beat_owed;
 
 endmodule

@@ -2,7 +2,9 @@
 // bus, and the beat register towards the client. Bus beats of the client's own ID
 // arrive in order and pass straight through. A denied burst waits at the head until
 // every earlier burst of the client has returned, then plays out its error beats,
-// so it needs no data buffer and keeps its place in the beat order.
+// so it needs no data buffer and keeps its place in the beat order. A memory-side
+// reset plays out the rest of every burst we hold as bus error beats, oldest first,
+// and new requests wait until that is done.
 module bnp_dma_rdport
   import bnp_pkg::*;
 #(
@@ -11,6 +13,7 @@ module bnp_dma_rdport
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush_start,
 
     bnp_dma_rd_if.dma port,
 
@@ -48,6 +51,7 @@ module bnp_dma_rdport
 );
 
   typedef struct packed {
+    logic [BURST_W-1:0] beats_m1;
     logic last;
     logic [TENANT_W-1:0] tenant;
     logic [SLOT_W-1:0] slot;
@@ -59,6 +63,9 @@ module bnp_dma_rdport
   logic head_slot_valid;
   logic head_last;
   logic [SLOT_W-1:0] head_slot;
+  logic split_idle;
+  logic flushing;
+  logic flush_grant;
 
   bnp_dma_split #(
       .WRITE(1'b0)
@@ -68,6 +75,8 @@ module bnp_dma_rdport
       .req_valid       (port.req_valid),
       .req             (port.req),
       .req_ready       (port.req_ready),
+      .hold            (flushing || flush_start),
+      .idle            (split_idle),
       .window          (window),
       .burst_valid     (head_valid),
       .burst_addr      (head_addr),
@@ -77,7 +86,7 @@ module bnp_dma_rdport
       .burst_slot_valid(head_slot_valid),
       .burst_last      (head_last),
       .burst_denied    (head_denied),
-      .burst_pop       (grant || refuse_grant)
+      .burst_pop       (grant || refuse_grant || flush_grant)
   );
 
   assign open_valid      = port.req_valid && port.req_ready;
@@ -90,6 +99,9 @@ module bnp_dma_rdport
   logic    issued_empty;
   logic    issued_full;
   logic    deliver;
+  logic    drop;
+  logic    drop_last;
+  logic [BURST_W-1:0] head_beat;
 
   bnp_dma_fifo #(
       .WIDTH($bits(issued_t)),
@@ -98,8 +110,8 @@ module bnp_dma_rdport
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (grant),
-      .push_data({head_last, head_tenant, head_slot, head_slot_valid}),
-      .pop      (deliver && r_last),
+      .push_data({head_beats_m1, head_last, head_tenant, head_slot, head_slot_valid}),
+      .pop      ((deliver && r_last) || (drop && drop_last)),
       .head     (issued_head),
       .empty    (issued_empty),
       .full     (issued_full),
@@ -109,21 +121,34 @@ module bnp_dma_rdport
   assign deliver = r_hit && !issued_empty;
   assign r_done  = deliver && r_last;
 
-  // error beats of a denied burst
-  logic                refuse_active;
-  logic [ BURST_W-1:0] refuse_left;
-  logic                refuse_req_last;
-  logic [TENANT_W-1:0] refuse_tenant;
-  logic [  SLOT_W-1:0] refuse_slot;
-  logic                refuse_slot_valid;
+  // beats of the head burst delivered so far
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_beat <= '0;
+    end else if ((deliver && r_last) || (drop && drop_last)) begin
+      head_beat <= '0;
+    end else if (deliver || drop) begin
+      head_beat <= head_beat + 1'b1;
+    end
+  end
 
-  assign offer  = head_valid && !head_denied && !refuse_active && !issued_full;
-  assign refuse = head_valid && head_denied && !refuse_active && issued_empty;
+  // error beats of a denied burst, or of one dropped at a memory-side reset
+  logic                    refuse_active;
+  dma_err_e                refuse_err;
+  logic     [ BURST_W-1:0] refuse_left;
+  logic                    refuse_req_last;
+  logic     [TENANT_W-1:0] refuse_tenant;
+  logic     [  SLOT_W-1:0] refuse_slot;
+  logic                    refuse_slot_valid;
+
+  assign offer = head_valid && !head_denied && !refuse_active && !issued_full && !flushing;
+  assign refuse = head_valid && head_denied && !refuse_active && issued_empty && !flushing;
+  assign flush_grant = head_valid && !refuse_active && issued_empty && flushing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refuse_active <= 1'b0;
-    end else if (refuse_grant) begin
+    end else if (refuse_grant || flush_grant) begin
       refuse_active <= 1'b1;
     end else if (refuse_left == '0) begin
       refuse_active <= 1'b0;
@@ -131,7 +156,8 @@ module bnp_dma_rdport
   end
 
   always_ff @(posedge clk) begin
-    if (refuse_grant) begin
+    if (refuse_grant || flush_grant) begin
+      refuse_err        <= flush_grant ? DE_BUS : DE_WINDOW;
       refuse_left       <= head_beats_m1;
       refuse_req_last   <= head_last;
       refuse_tenant     <= head_tenant;
@@ -139,6 +165,23 @@ module bnp_dma_rdport
       refuse_slot_valid <= head_slot_valid;
     end else if (refuse_active) begin
       refuse_left <= refuse_left - 1'b1;
+    end
+  end
+
+  // memory-side reset
+  logic port_empty;
+
+  assign port_empty = split_idle && issued_empty && !refuse_active;
+  assign drop = flushing && !issued_empty;
+  assign drop_last = (head_beat == issued_head.beats_m1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing <= 1'b0;
+    end else if (flush_start) begin
+      flushing <= !port_empty;
+    end else if (port_empty) begin
+      flushing <= 1'b0;
     end
   end
 
@@ -155,7 +198,7 @@ module bnp_dma_rdport
     if (!rst_n) begin
       beat_valid <= 1'b0;
     end else begin
-      beat_valid <= deliver || refuse_active;
+      beat_valid <= deliver || drop || refuse_active;
     end
   end
 
@@ -167,9 +210,16 @@ module bnp_dma_rdport
       beat_tenant     <= issued_head.tenant;
       beat_slot       <= issued_head.slot;
       beat_slot_valid <= issued_head.slot_valid;
+    end else if (drop) begin
+      beat_last       <= drop_last && issued_head.last;
+      beat_err        <= DE_BUS;
+      beat_zero       <= 1'b1;
+      beat_tenant     <= issued_head.tenant;
+      beat_slot       <= issued_head.slot;
+      beat_slot_valid <= issued_head.slot_valid;
     end else if (refuse_active) begin
       beat_last       <= (refuse_left == '0) && refuse_req_last;
-      beat_err        <= DE_WINDOW;
+      beat_err        <= refuse_err;
       beat_zero       <= 1'b1;
       beat_tenant     <= refuse_tenant;
       beat_slot       <= refuse_slot;

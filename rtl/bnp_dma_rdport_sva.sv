@@ -4,13 +4,19 @@ module bnp_dma_rdport_sva (
     input logic rst_n,
     input logic deliver,
     input logic refuse_active,
+    input logic drop,
+    input logic flushing,
     input logic r_hit,
     input logic issued_empty
 );
 
   // error beats never meet bus beats of the same client
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && refuse_active));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({deliver, refuse_active, drop}));
+
+  // the memory returns nothing for bursts dropped at a memory-side reset
+  a_no_beat_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) r_hit |-> !flushing);
 
   // every bus beat belongs to a burst we sent
   a_expected :
@@ -23,6 +29,8 @@ bind bnp_dma_rdport bnp_dma_rdport_sva u_sva (
     .rst_n        (rst_n),
     .deliver      (deliver),
     .refuse_active(refuse_active),
+    .drop         (drop),
+    .flushing     (flushing),
     .r_hit        (r_hit),
     .issued_empty (issued_empty)
 );

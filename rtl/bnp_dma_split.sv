@@ -13,10 +13,12 @@ module bnp_dma_split
     input logic clk,
     input logic rst_n,
 
-    // client requests
+    // client requests, refused while hold is high
     input  logic     req_valid,
     input  dma_req_t req,
     output logic     req_ready,
+    input  logic     hold,
+    output logic     idle,
 
     input window_t [TENANTS-1:0][WINDOWS-1:0] window,
 
@@ -57,7 +59,7 @@ module bnp_dma_split
   ) u_requests (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (req_valid && !queue_full),
+      .push     (req_valid && req_ready),
       .push_data(req),
       .pop      (queue_pop),
       .head     (queued),
@@ -66,7 +68,7 @@ module bnp_dma_split
       .count    ()
   );
 
-  assign req_ready = !queue_full;
+  assign req_ready = !queue_full && !hold;
 
   // request being cut
   logic                           cut_valid;
@@ -202,5 +204,7 @@ module bnp_dma_split
   assign burst_slot_valid = head.slot_valid;
   assign burst_last       = head.last;
   assign burst_denied     = head.denied;
+
+  assign idle             = queue_empty && !cut_valid && !check_valid && out_empty;
 
 endmodule

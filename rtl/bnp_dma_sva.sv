@@ -1,4 +1,4 @@
-// Bound checks of the DMA: AXI4 master rules, limits, quiet period
+// Bound checks of the DMA: AXI4 master rules, resets, limits, quiet period
 module bnp_dma_sva
   import bnp_pkg::*;
 (
@@ -61,9 +61,19 @@ module bnp_dma_sva
     awvalid |-> awlen < AXI_LEN_W'(AXI_MAX_BEATS) && awaddr[BEAT_SHIFT-1:0] == '0 &&
     7'(awaddr[PAGE_4K_SHIFT-1:BEAT_SHIFT]) + 7'(awlen) < 7'(64));
 
-  // responses taken exactly while out of reset
+  // responses taken exactly while both resets are released
   a_ready :
-  assert property (@(posedge clk) rready == rst_n && bready == rst_n);
+  assert property (@(posedge clk) rready == (rst_n && axi_rst_n) && bready == (rst_n && axi_rst_n));
+
+  // nothing shown on the master while the memory side is in reset
+  a_bus_reset :
+  assert property (@(posedge clk) !axi_rst_n |-> !arvalid && !awvalid && !wvalid);
+
+  // no new address while the block alone is in reset
+  a_block_reset_ar :
+  assert property (@(posedge clk) !rst_n && !$past(arvalid) |-> !arvalid);
+  a_block_reset_aw :
+  assert property (@(posedge clk) !rst_n && !$past(awvalid) |-> !awvalid);
 
   // nothing new during reset or the quiet period
   a_quiet :

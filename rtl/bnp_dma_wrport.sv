@@ -3,6 +3,8 @@
 // to the address channel only once all its beats are in. Beats of a denied burst are
 // accepted and dropped. Every burst, sent or denied, enters the response queue in
 // order, and each request gets one response carrying the worst error of its bursts.
+// A memory-side reset turns every burst we hold into a bus error: its data is taken
+// and dropped, and it retires without waiting for a response.
 module bnp_dma_wrport
   import bnp_pkg::*;
 #(
@@ -11,6 +13,7 @@ module bnp_dma_wrport
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush_start,
 
     bnp_dma_wr_if.dma port,
 
@@ -78,6 +81,8 @@ module bnp_dma_wrport
   burst_t filling;
   logic   filling_valid;
   logic   filling_pop;
+  logic   split_idle;
+  logic   flushing;
 
   bnp_dma_split #(
       .WRITE(1'b1)
@@ -87,6 +92,8 @@ module bnp_dma_wrport
       .req_valid       (port.req_valid),
       .req             (port.req),
       .req_ready       (port.req_ready),
+      .hold            (flushing || flush_start),
+      .idle            (split_idle),
       .window          (window),
       .burst_valid     (filling_valid),
       .burst_addr      (filling.addr),
@@ -113,26 +120,28 @@ module bnp_dma_wrport
   logic                  bank_taken;
   logic                  take;
   logic                  store;
+  logic                  discard;
 
   // The drain side wins a bank conflict inside a burst, so a burst on the bus never
   // waits for data. On the first beat of a burst it yields to a beat being written.
-  assign fill_open = port.data_valid && filling_valid && !ready_full && !filling.denied &&
+  assign discard = filling.denied || flushing;
+  assign fill_open = port.data_valid && filling_valid && !ready_full && !discard &&
       (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS));
   assign fill_bank = fill_ptr[0];
   assign drain_bank = drain_ptr[0];
   assign bank_taken = read_en && (drain_ptr[0] == fill_ptr[0]);
   assign port.data_ready = filling_valid && !ready_full &&
-      (filling.denied || (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS) && !bank_taken));
+      (discard || (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS) && !bank_taken));
   assign take = port.data_valid && port.data_ready;
-  assign store = take && !filling.denied;
+  assign store = take && !discard;
   assign filling_pop = take && (fill_beat == filling.beats_m1);
 
+  // The buffer empties at a memory-side reset, because every burst in it is dropped.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush_start) begin
       fill_ptr  <= '0;
       drain_ptr <= '0;
       used      <= '0;
-      fill_beat <= '0;
     end else begin
       if (store) begin
         fill_ptr <= fill_ptr + 1'b1;
@@ -141,11 +150,16 @@ module bnp_dma_wrport
         drain_ptr <= drain_ptr + 1'b1;
       end
       used <= used + (BEAT_PTR_W + 1)'(store) - (BEAT_PTR_W + 1)'(read_en);
-      if (filling_pop) begin
-        fill_beat <= '0;
-      end else if (take) begin
-        fill_beat <= fill_beat + 1'b1;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_beat <= '0;
+    end else if (filling_pop) begin
+      fill_beat <= '0;
+    end else if (take) begin
+      fill_beat <= fill_beat + 1'b1;
     end
   end
 
@@ -186,6 +200,7 @@ module bnp_dma_wrport
   burst_t ready_head;
   logic   ready_empty;
   logic   sent_full;
+  logic   drop;
 
   bnp_dma_fifo #(
       .WIDTH($bits(burst_t)),
@@ -195,7 +210,7 @@ module bnp_dma_wrport
       .rst_n    (rst_n),
       .push     (filling_pop),
       .push_data(filling),
-      .pop      (grant || refuse_grant),
+      .pop      (grant || refuse_grant || drop),
       .head     (ready_head),
       .empty    (ready_empty),
       .full     (ready_full),
@@ -207,8 +222,9 @@ module bnp_dma_wrport
   assign head_beats_m1 = ready_head.beats_m1;
   assign head_tenant   = ready_head.tenant;
 
-  assign offer         = head_valid && !ready_head.denied && !sent_full;
-  assign refuse        = head_valid && ready_head.denied && !sent_full;
+  assign offer         = head_valid && !ready_head.denied && !sent_full && !flushing;
+  assign refuse        = head_valid && ready_head.denied && !sent_full && !flushing;
+  assign drop          = head_valid && !sent_full && flushing;
 
   // bursts awaiting their response, oldest first
   sent_t sent_head;
@@ -223,7 +239,7 @@ module bnp_dma_wrport
   ) u_sent (
       .clk(clk),
       .rst_n(rst_n),
-      .push(grant || refuse_grant),
+      .push(grant || refuse_grant || drop),
       .push_data({
         refuse_grant, ready_head.last, ready_head.tenant, ready_head.slot, ready_head.slot_valid
       }),
@@ -234,7 +250,8 @@ module bnp_dma_wrport
       .count()
   );
 
-  // Responses are queued because a denied burst ahead of them retires first.
+  // Responses are queued because a denied burst ahead of them retires first. Those
+  // that came before a memory-side reset still answer the oldest bursts sent.
   bnp_dma_fifo #(
       .WIDTH(1),
       .DEPTH(AXI_MAX_WRITES)
@@ -243,7 +260,7 @@ module bnp_dma_wrport
       .rst_n    (rst_n),
       .push     (b_hit),
       .push_data(b_error),
-      .pop      (retire && !sent_head.denied),
+      .pop      (retire && !sent_head.denied && !reply_empty),
       .head     (reply_error),
       .empty    (reply_empty),
       .full     (),
@@ -260,13 +277,13 @@ module bnp_dma_wrport
   logic     [  SLOT_W-1:0] resp_slot;
   logic                    resp_slot_valid;
 
-  assign retire = !sent_empty && (sent_head.denied || !reply_empty);
+  assign retire = !sent_empty && (sent_head.denied || !reply_empty || flushing);
 
   always_comb begin
     burst_err = DE_OK;
     if (sent_head.denied) begin
       burst_err = DE_WINDOW;
-    end else if (reply_error) begin
+    end else if (reply_empty || reply_error) begin
       burst_err = DE_BUS;
     end
     worst_err = (burst_err > request_err) ? burst_err : request_err;
@@ -290,6 +307,21 @@ module bnp_dma_wrport
       resp_tenant     <= sent_head.tenant;
       resp_slot       <= sent_head.slot;
       resp_slot_valid <= sent_head.slot_valid;
+    end
+  end
+
+  // memory-side reset
+  logic port_empty;
+
+  assign port_empty = split_idle && ready_empty && sent_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushing <= 1'b0;
+    end else if (flush_start) begin
+      flushing <= !port_empty;
+    end else if (port_empty) begin
+      flushing <= 1'b0;
     end
   end
 

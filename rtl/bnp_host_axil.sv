@@ -252,8 +252,15 @@ module bnp_host_axil
   logic channels_free;
   logic answer_err;
   logic [LITE_DATA_W-1:0] answer_rdata;
+  logic b_valid;
+  logic r_valid;
 
-  assign channels_free = (!s_axil_bvalid || s_axil_bready) && (!s_axil_rvalid || s_axil_rready);
+  // The valids are masked with rst_n so that no answer completes at the first edge of
+  // a block reset, before the registers have cleared.
+  assign s_axil_bvalid = b_valid && rst_n;
+  assign s_axil_rvalid = r_valid && rst_n;
+
+  assign channels_free = (!b_valid || s_axil_bready) && (!r_valid || s_axil_rready);
   assign resp_pop = channels_free && !resp_empty && (!resp_head.forward || !forward_empty);
   assign forward_pop = resp_pop && resp_head.forward;
   assign answer_err = resp_head.forward ? forward_head.err : resp_head.err;
@@ -261,26 +268,26 @@ module bnp_host_axil
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_rvalid <= 1'b0;
-      s_axil_bresp  <= RESP_OKAY;
-      s_axil_rresp  <= RESP_OKAY;
-      s_axil_rdata  <= '0;
+      b_valid      <= 1'b0;
+      r_valid      <= 1'b0;
+      s_axil_bresp <= RESP_OKAY;
+      s_axil_rresp <= RESP_OKAY;
+      s_axil_rdata <= '0;
     end else begin
       if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
+        b_valid <= 1'b0;
       end
       if (s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
+        r_valid <= 1'b0;
       end
       if (resp_pop && resp_head.write) begin
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= answer_err ? RESP_SLVERR : RESP_OKAY;
+        b_valid      <= 1'b1;
+        s_axil_bresp <= answer_err ? RESP_SLVERR : RESP_OKAY;
       end
       if (resp_pop && !resp_head.write) begin
-        s_axil_rvalid <= 1'b1;
-        s_axil_rresp  <= answer_err ? RESP_SLVERR : RESP_OKAY;
-        s_axil_rdata  <= answer_rdata;
+        r_valid      <= 1'b1;
+        s_axil_rresp <= answer_err ? RESP_SLVERR : RESP_OKAY;
+        s_axil_rdata <= answer_rdata;
       end
     end
   end

@@ -42,11 +42,13 @@ module bnp_host_if_sva
   endclocking
   default disable iff (!rst_n);
 
-  // Nothing offered in block reset
+  // Nothing offered in block reset. These override the default disable, which would
+  // otherwise switch them off exactly when they apply.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
-  a_valid_low_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (1'b0)
+    !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // Responses held until taken
   a_b_stable :

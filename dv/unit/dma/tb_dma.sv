@@ -1,5 +1,6 @@
 // bnp_dma against random clients, an AXI4 memory model and a reference written from
-// the interface specification (splitting, firewall, buckets, busy counts, quiet period)
+// the interface specification (splitting, firewall, buckets, busy counts, quiet period,
+// memory-side reset)
 module tb_dma;
   import bnp_pkg::*;
 
@@ -199,6 +200,13 @@ module tb_dma;
   int orphan_ar = 0;
   int orphan_aw = 0;
   bit burst_at_release = 1'b0;
+  int bus_hold = 0;
+  bit bus_release_pending = 1'b0;
+  longint bus_reset_edge = -1;
+  longint bus_release_edge = -1;
+  bit bus_up_before = 1'b0;
+  bit ar_due_first = 1'b0;
+  int flush_open[RD_CLIENTS];
   longint err_lo = -1;
   longint err_hi = -1;
 
@@ -214,6 +222,12 @@ module tb_dma;
   int edge_hits = 0;
   int requests_done = 0;
   int quiet_seen = 0;
+  int flush_beats = 0;
+  int flush_writes = 0;
+  int first_cycle_ar = 0;
+  int first_cycle_aw = 0;
+  int first_cycle_due = 0;
+  longint flush_time = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -238,6 +252,9 @@ module tb_dma;
     bit denied;
     bit last;
     int tenant;
+    bit flushed;    // held at a memory-side reset
+    bit head;       // at the head of its client then
+    longint taken;  // cycle its request was accepted
   } burst_t;
 
   // window w of tenant t admits [first, last] bytes in the given direction
@@ -268,6 +285,9 @@ module tb_dma;
       b.denied = !admitted(int'(r.tenant), addr, addr + n * GRANULE - 1, write);
       left -= n;
       b.last = (left == 0);
+      b.flushed = 1'b0;
+      b.head = 1'b0;
+      b.taken = cycle;
       addr += n * GRANULE;
       out.push_back(b);
     end
@@ -344,6 +364,7 @@ module tb_dma;
   count_t      got_cnt_wr [      $];
   int          exp_deny   [TENANTS];
   int          got_deny   [TENANTS];
+  int          deny_slack [TENANTS];  // denied writes that a memory-side reset may answer
 
   // token buckets
   longint      level      [TENANTS];
@@ -556,6 +577,7 @@ module tb_dma;
       tenant_before[t] = 0;
       exp_deny[t] = 0;
       got_deny[t] = 0;
+      deny_slack[t] = 0;
     end
     for (int js = 0; js < JOB_SLOTS; js++) begin
       slot_now[js] = 0;
@@ -565,6 +587,37 @@ module tb_dma;
     got_cnt_rd.delete();
     exp_cnt_wr.delete();
     got_cnt_wr.delete();
+  endfunction
+
+  // The memory drops everything at a memory-side reset, and every burst the clients
+  // are still owed is marked to come back as a bus error.
+  function automatic void memory_reset();
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      foreach (exp_rd[c][i]) begin
+        exp_rd[c][i].flushed = 1'b1;
+        exp_rd[c][i].head = (i == 0);
+      end
+      exp_ar[c].delete();
+      flush_open[c] = rd_owner[c].size();
+    end
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      foreach (exp_wr[w][i]) exp_wr[w][i].flushed = 1'b1;
+      exp_aw[w].delete();
+      exp_w[w].delete();
+    end
+    for (int id = 0; id < 16; id++) begin
+      r_pending[id].delete();
+      b_pending[id].delete();
+    end
+    w_pending.delete();
+    w_expect.delete();
+    w_has_data.delete();
+    ar_shown = 1'b0;
+    aw_shown = 1'b0;
+    w_seen = 1'b0;
+    reads_out = 0;
+    weight_out = 0;
+    writes_out = 0;
   endfunction
 
   function automatic bit clients_idle();
@@ -620,8 +673,49 @@ module tb_dma;
     // Outputs are unknown before the first edge of the power-up reset.
     if (cycle > 1) begin : monitors
 
+      // -------- memory-side reset alone
+      if (rst_n && !axi_rst_n && bus_up_before) begin
+        bus_reset_edge = cycle;
+        memory_reset();
+      end
+      if (!axi_rst_n && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready ||
+                         m_axi_bready)) begin
+        fail("valid or ready on the master in a memory-side reset");
+      end
+      if (bus_reset_edge >= 0 && cycle == bus_reset_edge + 2048) begin
+        foreach (flush_open[c]) begin
+          if (flush_open[c] != 0) begin
+            fail($sformatf("client %0d: %0d reads unanswered 2048 cycles after a memory-side reset",
+                           c, flush_open[c]));
+          end
+        end
+      end
+
+      // A burst that waited at its client's head through the reset must be presented in
+      // the first cycle after release, which is sampled at the next edge.
+      if (rst_n && axi_rst_n && !bus_up_before && bus_reset_edge > bus_release_edge) begin
+        bus_release_edge = cycle;
+        ar_due_first = 1'b0;
+        for (int c = 0; c < RD_CLIENTS; c++) begin
+          if (exp_rd[c].size() != 0 && !exp_rd[c][0].denied && !exp_rd[c][0].flushed &&
+              exp_rd[c][0].taken + 8 <= cycle) begin
+            ar_due_first = 1'b1;
+          end
+        end
+      end
+      if (bus_release_edge >= 0 && cycle == bus_release_edge + 1) begin
+        if (m_axi_arvalid) first_cycle_ar++;
+        if (ar_due_first) first_cycle_due++;
+        if (m_axi_awvalid) first_cycle_aw++;
+        if (ar_due_first && !m_axi_arvalid) begin
+          fail("no read address in the first cycle after a memory-side reset");
+        end
+      end
+
       // -------- port rules
-      if (m_axi_rready !== rst_n || m_axi_bready !== rst_n) fail("RREADY/BREADY differ from rst_n");
+      if (m_axi_rready !== (rst_n && axi_rst_n) || m_axi_bready !== (rst_n && axi_rst_n)) begin
+        fail("RREADY/BREADY differ from the resets");
+      end
       if (m_axi_arvalid && (m_axi_arsize != 3'd6 || m_axi_arburst != 2'b01 ||
                           m_axi_arcache != 4'b0011 || m_axi_arprot != 3'd0)) begin
         fail("read address attributes");
@@ -859,7 +953,18 @@ module tb_dma;
           end else begin
             automatic burst_t b = exp_rd[c][0];
             automatic bit last = b.last && (rd_beat_index[c] == b.beats - 1);
-            if (b.denied) begin
+            if (b.flushed && (b.denied || sent_r[c].size() == 0)) begin
+              // answered by the memory-side reset, except a denied burst already playing
+              if (!(beat_err[c] == DE_BUS || (b.denied && b.head && beat_err[c] == DE_WINDOW))) begin
+                fail($sformatf("client %0d: beat err %0d after a memory-side reset", c,
+                               beat_err[c]));
+              end
+              if (beat_data[c] != '0) fail($sformatf("client %0d: error beat with data", c));
+              if (b.denied && rd_beat_index[c] == 0 && beat_err[c] == DE_BUS) begin
+                exp_deny[b.tenant]--;
+              end
+              flush_beats++;
+            end else if (b.denied) begin
               if (beat_err[c] != DE_WINDOW)
                 fail($sformatf("client %0d: denied beat err %0d", c, beat_err[c]));
             end else if (sent_r[c].size() == 0) begin
@@ -882,6 +987,10 @@ module tb_dma;
               void'(exp_rd[c].pop_front());
               if (b.last) begin
                 close_request(rd_owner[c].pop_front());
+                if (flush_open[c] > 0) begin
+                  flush_open[c]--;
+                  if (cycle - bus_reset_edge > flush_time) flush_time = cycle - bus_reset_edge;
+                end
                 requests_done++;
               end
             end
@@ -893,24 +1002,39 @@ module tb_dma;
       for (int w = 0; w < WR_CLIENTS; w++) begin
         if (resp_valid[w]) begin
           automatic dma_err_e worst = DE_OK;
+          automatic dma_err_e worst_flushed = DE_OK;
           automatic bit ok = 1'b1;
           automatic bit done = 1'b0;
+          automatic bit flushed = 1'b0;
           while (!done && exp_wr[w].size() != 0) begin
             automatic burst_t   b = exp_wr[w].pop_front();
             automatic dma_err_e e = DE_OK;
+            automatic dma_err_e e_flushed = DE_OK;
             if (b.denied) begin
+              // refused before a memory-side reset, or dropped by it
               e = DE_WINDOW;
-            end else if (sent_b[w].size() == 0) begin
-              ok = 1'b0;
-            end else if (sent_b[w].pop_front()) begin
+              e_flushed = b.flushed ? DE_BUS : DE_WINDOW;
+              if (b.flushed) deny_slack[b.tenant]++;
+            end else if (sent_b[w].size() != 0) begin
+              if (sent_b[w].pop_front()) begin
+                e = DE_BUS;
+                bus_errors++;
+              end
+              e_flushed = e;
+            end else if (b.flushed) begin
               e = DE_BUS;
-              bus_errors++;
+              e_flushed = DE_BUS;
+            end else begin
+              ok = 1'b0;
             end
             if (e > worst) worst = e;
+            if (e_flushed > worst_flushed) worst_flushed = e_flushed;
+            flushed |= b.flushed;
             done = b.last;
           end
+          if (flushed) flush_writes++;
           if (!done || !ok) fail($sformatf("write client %0d: response ahead of its bursts", w));
-          else if (resp_err[w] != worst) begin
+          else if (resp_err[w] != worst && resp_err[w] != worst_flushed) begin
             fail($sformatf("write client %0d: resp_err %0d, expected %0d", w, resp_err[w], worst));
           end
           if (wr_owner[w].size() != 0) close_request(wr_owner[w].pop_front());
@@ -995,6 +1119,7 @@ module tb_dma;
       writes_out = 0;
     end
     rst_n_before = rst_n;
+    bus_up_before = axi_rst_n;
 
     // =====================================================================================
     // drive the next cycle
@@ -1012,6 +1137,14 @@ module tb_dma;
       release_pending = 1'b0;
       release_cycle   = cycle + 1;
     end
+    if (bus_hold > 0) begin
+      axi_rst_n <= 1'b0;
+      bus_hold--;
+      if (bus_hold == 0) bus_release_pending = 1'b1;
+    end else if (bus_release_pending) begin
+      axi_rst_n <= 1'b1;
+      bus_release_pending = 1'b0;
+    end
 
     // memory handshakes
     m_axi_arready <= (ar_stall == 0) && !chance(backpressure);
@@ -1020,7 +1153,10 @@ module tb_dma;
     if (aw_stall > 0) aw_stall--;
     m_axi_wready <= !chance(backpressure);
 
-    if (!(m_axi_rvalid && !m_axi_rready)) begin
+    // the memory answers nothing in its own reset
+    if (!axi_rst_n) begin
+      m_axi_rvalid <= 1'b0;
+    end else if (!(m_axi_rvalid && !m_axi_rready)) begin
       automatic int ready_ids[$];
       for (int id = 0; id < 16; id++) begin
         if (r_pending[id].size() != 0 && r_pending[id][0].due <= cycle) ready_ids.push_back(id);
@@ -1039,7 +1175,9 @@ module tb_dma;
       end
     end
 
-    if (!(m_axi_bvalid && !m_axi_bready)) begin
+    if (!axi_rst_n) begin
+      m_axi_bvalid <= 1'b0;
+    end else if (!(m_axi_bvalid && !m_axi_bready)) begin
       automatic int ready_ids[$];
       for (int id = 0; id < 16; id++) begin
         if (b_pending[id].size() != 0 && b_pending[id][0].due <= cycle) ready_ids.push_back(id);
@@ -1165,13 +1303,13 @@ module tb_dma;
       waited++;
       if (waited > limit) $fatal(1, "tb_dma: %s phase did not drain in %0d cycles", phase, limit);
     end while (!(all_issued() && clients_idle() && memory_idle() && !release_pending &&
-                 reset_hold == 0 && rst_n));
+                 reset_hold == 0 && rst_n && bus_hold == 0 && !bus_release_pending && axi_rst_n));
     repeat (8) @(negedge clk);
   endtask
 
   task automatic check_phase(input string phase);
     for (int t = 0; t < TENANTS; t++) begin
-      if (exp_deny[t] != got_deny[t]) begin
+      if (got_deny[t] > exp_deny[t] || got_deny[t] < exp_deny[t] - deny_slack[t]) begin
         fail($sformatf(
              "%s: tenant %0d had %0d denials counted, expected %0d",
              phase,
@@ -1182,6 +1320,7 @@ module tb_dma;
       end
       exp_deny[t] = 0;
       got_deny[t] = 0;
+      deny_slack[t] = 0;
     end
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (exp_rd[c].size() != 0 || exp_ar[c].size() != 0 || sent_r[c].size() != 0) begin
@@ -1339,6 +1478,34 @@ module tb_dma;
     if (leftover_r + leftover_b == 0) fail("no leftover response was dropped in the quiet period");
     if (quiet_seen < QUIET_CYCLES) fail("quiet period not observed after a block reset alone");
 
+    // Memory-side reset alone with reads and writes outstanding and a write burst half
+    // sent. The long one lets every client answer what it held and post new requests
+    // before release. The short one ends while the answers are still going out.
+    for (int round = 0; round < 2; round++) begin
+      new_windows(1'b0);
+      start_traffic(150, 150);
+      repeat (3000) @(negedge clk);
+      forever begin
+        @(negedge clk);
+        if (reqs_left[RD_CLIENTS] < 20) start_traffic(150, 150);
+        if (reads_out >= 4 && writes_out >= 2 && m_axi_wvalid && w_pending.size() != 0 &&
+            w_pending[0].beat >= 1 && w_pending[0].beat < w_pending[0].len) begin
+          break;
+        end
+      end
+      bus_hold = (round == 0) ? 2500 : urange(1, 5);
+      $display("tb_dma: memory-side reset for %0d cycles at cycle %0d with %0d reads and %0d writes outstanding",
+               bus_hold, cycle, reads_out, writes_out);
+      start_traffic(80, 80);
+      wait_drained("memory reset", 1000000);
+      check_phase("memory reset");
+    end
+    if (first_cycle_due == 0) fail("no read burst waited through a memory-side reset");
+    if (flush_beats == 0 || flush_writes == 0) begin
+      fail($sformatf("memory-side reset answered %0d read beats and %0d writes", flush_beats,
+                     flush_writes));
+    end
+
     if (edge_hits == 0 || denied_bursts == 0 || bus_errors == 0) begin
       fail($sformatf(
            "coverage: %0d edge requests, %0d denied, %0d bus errors",
@@ -1352,6 +1519,8 @@ module tb_dma;
         "tb_dma: peaks %0d reads, %0d weight reads, %0d writes; %0d zero-strobe beats, %0d+%0d leftovers dropped, %0d+%0d addresses held over a reset",
         max_reads, max_weight, max_writes, zero_beats, leftover_r, leftover_b, orphan_ar,
         orphan_aw);
+    $display("tb_dma: memory-side reset answered %0d read beats and %0d write requests, reads within %0d cycles; first cycle after release: %0d read (%0d due), %0d write addresses",
+             flush_beats, flush_writes, flush_time, first_cycle_ar, first_cycle_due, first_cycle_aw);
     $display("PASS dma (seed %0d, %0d cycles, %0d requests)", seed, cycle, requests_done);
     $finish;
   end
