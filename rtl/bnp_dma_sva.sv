@@ -115,8 +115,8 @@ bind bnp_dma bnp_dma_sva u_sva (
     .quiet      (quiet),
     .ar_load    (ar_load),
     .aw_load    (aw_load),
-    .reads_open (reads_open),
-    .writes_open(writes_open),
+    .reads_open (u_issue.reads_open),
+    .writes_open(u_issue.writes_open),
     .rd_grant   (rd_grant),
     .wr_grant   (wr_grant)
 );

@@ -1,10 +1,11 @@
-// Register pages of the host interface: decode, the global and tenant registers,
-// doorbell and completion-consumer checks, ring indices and interrupts. A request
-// is decoded in one cycle and takes effect in the next, where its answer is formed.
+// Register pages of the host interface: the global and tenant registers, doorbell
+// and completion-consumer checks, ring indices and interrupts. A request is decoded
+// in one cycle and takes effect in the next, where its answer is formed.
 // Counter accesses are passed on to the containment unit. A tenant clear from
 // containment is held back while completion writes of that tenant are in flight.
 module bnp_host_regs
   import bnp_pkg::*;
+  import bnp_host_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -48,7 +49,6 @@ module bnp_host_regs
   localparam int GRANULE_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int WINDOW_W = $clog2(WINDOWS);
   localparam int LOW_GRANULE_W = LITE_DATA_W - BEAT_SHIFT;
-  localparam int PAGE_W = LITE_ADDR_W - PAGE_4K_SHIFT;
   localparam int INT_BITS = 2;
   localparam int ERR_BITS = 5;
 
@@ -65,121 +65,7 @@ module bnp_host_regs
   typedef logic [GRANULE_W-1:0] granule_t;
   typedef logic [RING_IDX_W-1:0] index_t;
 
-  typedef enum logic [5:0] {
-    R_NONE,
-    R_ID,
-    R_CONFIG,
-    R_STATUS,
-    R_QUANTUM,
-    R_COUNTER,
-    R_ENABLE,
-    R_DRAIN,
-    R_ABORT,
-    R_RESET,
-    R_DRAINED,
-    R_HALTED,
-    R_IN_RESET,
-    R_WEIGHT,
-    R_BUCKET_RATE,
-    R_BUCKET_DEPTH,
-    R_WIN_BASE_LO,
-    R_WIN_BASE_HI,
-    R_WIN_LIMIT_LO,
-    R_WIN_LIMIT_HI,
-    R_DRING_BASE_LO,
-    R_DRING_BASE_HI,
-    R_DRING_SIZE,
-    R_DRING_HEAD,
-    R_DRING_TAIL,
-    R_CRING_BASE_LO,
-    R_CRING_BASE_HI,
-    R_CRING_SIZE,
-    R_CRING_PROD,
-    R_CRING_CONS,
-    R_INT_STATUS,
-    R_INT_ENABLE,
-    R_ERR_STATUS
-  } reg_e;
-
-  // Decode
-  logic [PAGE_W-1:0] page;
-  logic [PAGE_4K_SHIFT-1:0] offset;
-  reg_e decode_reg;
-  logic [TENANT_W-1:0] decode_tenant;
-  logic [WINDOW_W-1:0] decode_window;
-  logic decode_tenant_page;
-
-  assign page   = issue_addr[LITE_ADDR_W-1:PAGE_4K_SHIFT];
-  assign offset = issue_addr[PAGE_4K_SHIFT-1:0];
-
-  always_comb begin
-    decode_reg = R_NONE;
-    decode_tenant = '0;
-    decode_window = '0;
-    decode_tenant_page = 1'b0;
-    if (issue_addr[1:0] == 2'b00) begin
-      if (page == '0) begin
-        if (offset < 12'h040) begin
-          case (offset[5:2])
-            4'h0: decode_reg = R_ID;
-            4'h1: decode_reg = R_CONFIG;
-            4'h2: decode_reg = R_STATUS;
-            4'h3: decode_reg = R_QUANTUM;
-            4'h4, 4'h5: decode_reg = R_COUNTER;
-            4'h6: decode_reg = R_ENABLE;
-            4'h7: decode_reg = R_DRAIN;
-            4'h8: decode_reg = R_ABORT;
-            4'h9: decode_reg = R_RESET;
-            4'hA: decode_reg = R_DRAINED;
-            4'hB: decode_reg = R_HALTED;
-            4'hC: decode_reg = R_IN_RESET;
-            default: decode_reg = R_NONE;
-          endcase
-        end else if (offset < 12'h080) begin
-          decode_reg = R_WEIGHT;
-          decode_tenant = offset[5:2];
-        end else if (offset < 12'h100) begin
-          decode_reg = offset[2] ? R_BUCKET_DEPTH : R_BUCKET_RATE;
-          decode_tenant = offset[6:3];
-        end else if (offset < 12'h500) begin
-          // Window blocks start at 0x100, four 64-byte blocks past a tenant's index
-          decode_tenant = offset[9:6] - TENANT_W'(4);
-          decode_window = offset[5:4];
-          case (offset[3:2])
-            2'd0: decode_reg = R_WIN_BASE_LO;
-            2'd1: decode_reg = R_WIN_BASE_HI;
-            2'd2: decode_reg = R_WIN_LIMIT_LO;
-            default: decode_reg = R_WIN_LIMIT_HI;
-          endcase
-        end
-      end else if (!page[PAGE_W-1] || page[PAGE_W-2:0] == '0) begin
-        decode_tenant_page = 1'b1;
-        decode_tenant = page[TENANT_W-1:0] - 1'b1;
-        case (offset)
-          12'h000: decode_reg = R_DRING_BASE_LO;
-          12'h004: decode_reg = R_DRING_BASE_HI;
-          12'h008: decode_reg = R_DRING_SIZE;
-          12'h00C: decode_reg = R_DRING_HEAD;
-          12'h010: decode_reg = R_DRING_TAIL;
-          12'h020: decode_reg = R_CRING_BASE_LO;
-          12'h024: decode_reg = R_CRING_BASE_HI;
-          12'h028: decode_reg = R_CRING_SIZE;
-          12'h02C: decode_reg = R_CRING_PROD;
-          12'h030: decode_reg = R_CRING_CONS;
-          12'h040: decode_reg = R_INT_STATUS;
-          12'h044: decode_reg = R_INT_ENABLE;
-          12'h048: decode_reg = R_ERR_STATUS;
-          default: begin
-            if (offset >= 12'h050 && offset < 12'h080) begin
-              decode_reg = R_COUNTER;
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  // Execute stage
+  // Decode and execute stage
   logic exec_valid;
   logic exec_write;
   reg_e exec_reg;
@@ -190,26 +76,24 @@ module bnp_host_regs
   logic [LITE_DATA_W-1:0] exec_wdata;
   logic [LITE_STRB_W-1:0] exec_wstrb;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      exec_valid <= 1'b0;
-    end else begin
-      exec_valid <= issue_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      exec_write <= issue_write;
-      exec_reg <= decode_reg;
-      exec_tenant <= decode_tenant;
-      exec_window <= decode_window;
-      exec_tenant_page <= decode_tenant_page;
-      exec_addr <= issue_addr;
-      exec_wdata <= issue_wdata;
-      exec_wstrb <= issue_wstrb;
-    end
-  end
+  bnp_host_decode u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_valid     (issue_valid),
+      .issue_write     (issue_write),
+      .issue_addr      (issue_addr),
+      .issue_wdata     (issue_wdata),
+      .issue_wstrb     (issue_wstrb),
+      .exec_valid      (exec_valid),
+      .exec_write      (exec_write),
+      .exec_reg        (exec_reg),
+      .exec_tenant     (exec_tenant),
+      .exec_window     (exec_window),
+      .exec_tenant_page(exec_tenant_page),
+      .exec_addr       (exec_addr),
+      .exec_wdata      (exec_wdata),
+      .exec_wstrb      (exec_wstrb)
+  );
 
   // Register state
   logic [QUANTUM_W-1:0] quantum;

@@ -1,4 +1,5 @@
 rtl/bnp_pkg.sv
+rtl/bnp_host_pkg.sv
 rtl/bnp_fetch_pkg.sv
 rtl/bnp_step_if.sv
 rtl/bnp_dma_rd_if.sv
@@ -45,11 +46,13 @@ rtl/bnp_dma_rdport.sv
 rtl/bnp_dma_wrport.sv
 rtl/bnp_dma_wfeed.sv
 rtl/bnp_dma_bus.sv
+rtl/bnp_dma_issue.sv
 rtl/bnp_dma_bucket.sv
 rtl/bnp_dma_busy.sv
 rtl/bnp_dma.sv
 rtl/bnp_host_fifo.sv
 rtl/bnp_host_axil.sv
+rtl/bnp_host_decode.sv
 rtl/bnp_host_regs.sv
 rtl/bnp_host_cpl.sv
 rtl/bnp_host_if.sv
