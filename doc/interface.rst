@@ -1066,8 +1066,8 @@ firewall would deny. For each such request:
 * the bursts answered this way are not counted in ``READ_BYTES``, ``WRITE_BYTES``
   or ``DENIALS``.
 
-The DMA answers one error beat per cycle for each read client and retires a write
-burst per cycle once its data is in. Every read request of the reset is answered
+Each read client gets at most one error beat per cycle, and a write burst is retired
+per cycle once its data is in. Every read request of the reset is answered
 within 2,048 cycles of the first edge, whether or not ``axi_rst_n`` is still low.
 A unit's new requests are taken once all its requests from before the reset have
 been answered. Those made while ``axi_rst_n`` is still low wait in the DMA and are
