@@ -263,6 +263,20 @@ block reset alone it finishes every write burst whose address was accepted with
 follows drops late R and B responses. A reset that also asserts ``axi_rst_n`` has
 cleared the memory side as well, so no quiet period follows it.
 
+When ``axi_rst_n`` is asserted alone, the memory system drops every burst we sent,
+so none of them will be answered. Each client port then answers what it holds
+itself, in order, as if the memory had returned errors. A read port plays out the
+rest of every burst on its list and then the bursts still queued behind them, all
+as zero error beats. A write port takes and drops the data of its queued bursts and
+retires every burst with a bus error without waiting for a B response. A port takes
+no new request until it is empty again, so a later request never mixes with these
+answers. The per-slot outstanding counts then fall to zero through the normal
+path, and the affected jobs end as they would after an SLVERR. For example, a
+weight port with 16 bursts of 16 beats in flight and a 64-beat request queued
+behind them answers 320 error beats in about 330 cycles.
+
+Wide arithmetic
+===============
 
 At the slow corner a 32-bit add takes about 1.1 ns of the 2.5 ns cycle, so no
 pipeline stage holds more than one add of that size. Addresses are 40 bits wide, and
@@ -300,21 +314,7 @@ three operands of the refill (level, rate and the negated spend) go through one 
 of full adders, and the upper half is added for both values of the lower half's
 carry and picked by it. The comparison with the refill headroom is made on the halves
 in the same way.
-=======
-When ``axi_rst_n`` is asserted alone, the memory system drops every burst we sent,
-so none of them will be answered. Each client port then answers what it holds
-itself, in order, as if the memory had returned errors. A read port plays out the
-rest of every burst on its list and then the bursts still queued behind them, all
-as zero error beats. A write port takes and drops the data of its queued bursts and
-retires every burst with a bus error without waiting for a B response. A port takes
-no new request until it is empty again, so a later request never mixes with these
-answers. The per-slot outstanding counts then fall to zero through the normal
-path, and the affected jobs end as they would after an SLVERR. For example, a
-weight port with 16 bursts of 16 beats in flight and a 64-beat request queued
-behind them answers 320 error beats in about 330 cycles.
 
-Wide arithmetic
-========
 Budgets
 =======
 
