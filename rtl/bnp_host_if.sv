@@ -125,9 +125,18 @@ module bnp_host_if
       .posted_job_error  (posted_job_error),
       .posted_write_error(posted_write_error),
       .irq               (irq),
+      .drain_req         (ctrl.drain_req),
+      .abort_req         (ctrl.abort_req),
+      .reset_req         (ctrl.reset_req),
+      .tenant_clear      (ctrl.clear),
+      .tenant_drained    (ctrl.drained),
+      .tenant_halted     (ctrl.halted),
+      .tenant_in_reset   (ctrl.in_reset),
+      .block_idle        (ctrl.idle),
+      .block_quiet       (ctrl.quiet),
+      .wait_overrun_seen (ctrl.wait_overrun),
       .cfg               (cfg),
       .ring              (ring),
-      .ctrl              (ctrl),
       .cnt               (cnt)
   );
 

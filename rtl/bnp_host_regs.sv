@@ -41,9 +41,20 @@ module bnp_host_regs
 
     output logic [TENANTS-1:0] irq,
 
+    // Tenant control towards containment
+    output logic [TENANTS-1:0] drain_req,
+    output logic [TENANTS-1:0] abort_req,
+    output logic [TENANTS-1:0] reset_req,
+    input logic [TENANTS-1:0] tenant_clear,
+    input logic [TENANTS-1:0] tenant_drained,
+    input logic [TENANTS-1:0] tenant_halted,
+    input logic [TENANTS-1:0] tenant_in_reset,
+    input logic block_idle,
+    input logic block_quiet,
+    input logic wait_overrun_seen,
+
     bnp_cfg_if.host  cfg,
     bnp_ring_if.host ring,
-    bnp_ctrl_if.host ctrl,
     bnp_cnt_if.host  cnt
 );
   localparam int GRANULE_W = AXI_ADDR_W - BEAT_SHIFT;
@@ -130,7 +141,7 @@ module bnp_host_regs
   logic [TENANTS-1:0] clear_pending;
   logic [TENANTS-1:0] page_blocked;
 
-  assign page_blocked = ctrl.in_reset | reset_pending | clear_pending;
+  assign page_blocked = tenant_in_reset | reset_pending | clear_pending;
 
   // Read view
   logic exec_err;
@@ -156,14 +167,14 @@ module bnp_host_regs
     case (exec_reg)
       R_ID: exec_rdata = BLOCK_ID;
       R_CONFIG: exec_rdata = {BLOCK_VERSION, 8'(TENANTS), 8'(STREAMS), 8'(LANES)};
-      R_STATUS: exec_rdata = {29'd0, wait_overrun, ctrl.quiet, ctrl.idle};
+      R_STATUS: exec_rdata = {29'd0, wait_overrun, block_quiet, block_idle};
       R_QUANTUM: exec_rdata = 32'(quantum);
       R_ENABLE: exec_rdata = 32'(enable);
       R_DRAIN: exec_rdata = 32'(drain);
       R_ABORT: exec_rdata = 32'(abort);
       R_RESET, R_IN_RESET: exec_rdata = 32'(page_blocked);
-      R_DRAINED: exec_rdata = 32'(ctrl.drained);
-      R_HALTED: exec_rdata = 32'(ctrl.halted);
+      R_DRAINED: exec_rdata = 32'(tenant_drained);
+      R_HALTED: exec_rdata = 32'(tenant_halted);
       R_WEIGHT: exec_rdata = {rweight[exec_tenant], 8'd0, weight[exec_tenant]};
       R_BUCKET_RATE: exec_rdata = {bucket_limit_en[exec_tenant], 15'd0, bucket_rate[exec_tenant]};
       R_BUCKET_DEPTH: exec_rdata = bucket_depth[exec_tenant];
@@ -311,7 +322,7 @@ module bnp_host_regs
       if (writes(R_ABORT)) begin
         abort <= merged[TENANTS-1:0];
       end
-      if (ctrl.wait_overrun) begin
+      if (wait_overrun_seen) begin
         wait_overrun <= 1'b1;
       end else if (writes(R_STATUS) && set_bits[STATUS_WAIT_OVERRUN]) begin
         wait_overrun <= 1'b0;
@@ -475,18 +486,18 @@ module bnp_host_regs
   logic [TENANTS-1:0] clear_request;
 
   assign reset_bits = writes(R_RESET) ? set_bits[TENANTS-1:0] : '0;
-  assign clear_request = ctrl.clear | clear_pending;
+  assign clear_request = tenant_clear | clear_pending;
   assign clear_now = clear_request & ~writer_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reset_pending  <= '0;
-      clear_pending  <= '0;
-      ctrl.reset_req <= '0;
+      reset_pending <= '0;
+      clear_pending <= '0;
+      reset_req     <= '0;
     end else begin
-      reset_pending  <= (reset_pending & ~ctrl.in_reset) | reset_bits;
-      clear_pending  <= clear_request & ~clear_now;
-      ctrl.reset_req <= reset_bits;
+      reset_pending <= (reset_pending & ~tenant_in_reset) | reset_bits;
+      clear_pending <= clear_request & ~clear_now;
+      reset_req     <= reset_bits;
     end
   end
 
@@ -528,10 +539,10 @@ module bnp_host_regs
   end
 
   // Outputs
-  assign ctrl.drain_req = drain;
-  assign ctrl.abort_req = abort;
-  assign cfg.enable = enable;
-  assign cfg.weight = weight;
+  assign drain_req   = drain;
+  assign abort_req   = abort;
+  assign cfg.enable  = enable;
+  assign cfg.weight  = weight;
   assign cfg.rweight = rweight;
   assign cfg.quantum = quantum;
 
