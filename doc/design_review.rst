@@ -5,7 +5,8 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that broke the plan, worked
 through step by step, with the fix that the plan now carries and the test or run that
-covers it. A second reading of the fixed plan found DR-14 to DR-18. The last column
+covers it. A second reading of the fixed plan found DR-14 to DR-18, and DR-19 came
+from a top-level test once the RTL ran. The last column
 names tests under ``make test`` that run the case and pass today; where a case has no
 directed test yet, it says so.
 
@@ -175,3 +176,16 @@ directed test yet, it says so.
        fetching.
      - ``host_if`` unit test (ring room and reservations); ``job_fetch`` unit test; top-level
        ``cpl_ring_full``
+   * - DR-19
+     - Tenant 4 has seven writes open with their B responses held by the memory when
+       ``RESET[4]`` is written. The write is answered, and 6 and 10 cycles later two
+       more write bursts of tenant 4 (one request split at a 4 KB boundary, with
+       strobed data) still go out, because they were already queued in the DMA.
+     - high
+     - The reset cuts the tenant off the master from the cycle after the write takes
+       effect, one cycle before its response can be valid. Bursts of the tenant held
+       in the DMA are answered inside the block as at a memory-side reset, uncounted,
+       and issued bursts are still waited for.
+     - ``dma`` unit test (tenant reset with bursts on the bus and queued behind other
+       tenants: none issued after the cut, the held ones answered, the others
+       bit-exact); ``contain`` unit test (cut timing); top-level ``reset_writes``

@@ -998,11 +998,25 @@ Drain, abort and reset of a tenant
   responses. ``HALTED[t]`` is set once every job has ended and its record has been
   posted, and at once for a tenant without jobs. Clearing ``ABORT[t]`` resumes.
 * **Reset.** Writing one to ``RESET[t]`` sets ``IN_RESET[t]``, stops fetching,
-  kills the tenant's jobs without completions, and waits until every read and write
-  of the tenant has its response. It then sets the tenant's ring indices (head,
+  kills the tenant's jobs without completions, and cuts the tenant off the AXI4
+  master. It waits until every read and write of the tenant that was issued on the
+  master has its response. It then sets the tenant's ring indices (head,
   tail, producer, consumer and reservations) to zero, clears ``INT_STATUS``,
-  ``ERR_STATUS`` and ``INT_ENABLE``, sets F_t to V, and clears ``IN_RESET[t]``. Ring bases and sizes, windows, weights and counters are
-  kept. While ``IN_RESET[t]`` is set the tenant's page answers SLVERR.
+  ``ERR_STATUS`` and ``INT_ENABLE``, sets F_t to V, and clears ``IN_RESET[t]``.
+  Ring bases and sizes, windows, weights and counters are kept. While
+  ``IN_RESET[t]`` is set the tenant's page answers SLVERR.
+
+  The cut takes effect one cycle before the RESET write's response can be given.
+  From the cycle in which ``BVALID`` of that write first rises until ``IN_RESET[t]``
+  reads zero, no ``ARVALID`` or ``AWVALID`` of a burst of tenant t rises. An
+  address of the tenant that was already presented stays valid until accepted, and
+  bursts already issued complete normally. Every request of the tenant that the DMA
+  holds without having issued it, and every request that the tenant's units make
+  during the reset, is answered inside the block as at a memory-side reset: a read
+  gets its remaining beats as error beats with zero data, and a write has its data
+  taken and dropped and gets an error response. These bursts are not counted in
+  ``READ_BYTES``, ``WRITE_BYTES`` or ``DENIALS``, and the killed jobs still end
+  without completions. Requests of other tenants are issued as before.
 
 Other tenants are not affected by any of these: their outputs are the same as in a
 run without the tenant, and their scheduling follows the rules above.

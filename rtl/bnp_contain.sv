@@ -2,8 +2,8 @@
 // counters. Each counter source owns one adder that updates the low word in the
 // cycle its event arrives and carries into the high word one cycle later. Reads
 // add a carry still in flight, so a low-word read and its high-word snapshot always
-// form one value. A reset waits for the tenant to go idle, pulses clear for one
-// cycle and then leaves IN_RESET.
+// form one value. A reset cuts the tenant off the DMA, waits for the tenant to go
+// idle, pulses clear for one cycle and then leaves IN_RESET.
 module bnp_contain
   import bnp_pkg::*;
 (
@@ -13,7 +13,7 @@ module bnp_contain
     bnp_reg_if.target     reg_bus,
     bnp_ctrl_if.contain   ctrl,
     bnp_cnt_if.contain    cnt,
-    bnp_dmactl_if.monitor dma_status
+    bnp_dmactl_if.contain dma_status
 );
   localparam int WORD_W = LITE_DATA_W;
   localparam int KINDS = 6;
@@ -310,6 +310,16 @@ module bnp_contain
     for (int t = 0; t < TENANTS; t++) begin
       ctrl.in_reset[t] = (tenant_state[t] != TS_RUN);
       ctrl.clear[t] = (tenant_state[t] == TS_CLEAR);
+    end
+  end
+
+  // The DMA cut starts the cycle after the RESET write takes effect, one cycle
+  // before its AXI4-Lite response can be valid, and ends with the clear pulse.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_status.tenant_flush <= '0;
+    end else begin
+      dma_status.tenant_flush <= ctrl.reset_req | (ctrl.in_reset & ~ctrl.clear);
     end
   end
 

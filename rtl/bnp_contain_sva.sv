@@ -11,6 +11,7 @@ module bnp_contain_sva
     input logic [TENANTS-1:0] fetch_idle,
     input logic [TENANTS-1:0] jobs_idle,
     input logic [TENANTS-1:0] tenant_busy,
+    input logic [TENANTS-1:0] tenant_flush,
     input logic [TENANTS-1:0] hold,
     input logic [TENANTS-1:0] abort,
     input logic [TENANTS-1:0] silent,
@@ -41,6 +42,14 @@ module bnp_contain_sva
     assert property ($fell(in_reset[t]) |-> $past(clear[t]));
     a_clear_leaves :
     assert property (clear[t] && !reset_req[t] |=> !in_reset[t]);
+
+    // DMA cut from the cycle after the request until the clear pulse
+    a_flush_starts :
+    assert property (reset_req[t] |=> tenant_flush[t]);
+    a_flush_in_reset :
+    assert property (tenant_flush[t] |-> in_reset[t]);
+    a_flush_ends :
+    assert property (in_reset[t] && !clear[t] |=> tenant_flush[t]);
   end
 
   a_hold :
@@ -57,19 +66,20 @@ module bnp_contain_sva
 endmodule
 
 bind bnp_contain bnp_contain_sva u_contain_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .reset_req  (ctrl.reset_req),
-    .in_reset   (ctrl.in_reset),
-    .clear      (ctrl.clear),
-    .fetch_idle (ctrl.fetch_idle),
-    .jobs_idle  (ctrl.jobs_idle),
-    .tenant_busy(dma_status.tenant_busy),
-    .hold       (ctrl.hold),
-    .abort      (ctrl.abort),
-    .silent     (ctrl.silent),
-    .drain_req  (ctrl.drain_req),
-    .abort_req  (ctrl.abort_req),
-    .req_valid  (reg_bus.req_valid),
-    .resp_valid (reg_bus.resp_valid)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .reset_req   (ctrl.reset_req),
+    .in_reset    (ctrl.in_reset),
+    .clear       (ctrl.clear),
+    .fetch_idle  (ctrl.fetch_idle),
+    .jobs_idle   (ctrl.jobs_idle),
+    .tenant_busy (dma_status.tenant_busy),
+    .tenant_flush(dma_status.tenant_flush),
+    .hold        (ctrl.hold),
+    .abort       (ctrl.abort),
+    .silent      (ctrl.silent),
+    .drain_req   (ctrl.drain_req),
+    .abort_req   (ctrl.abort_req),
+    .req_valid   (reg_bus.req_valid),
+    .resp_valid  (reg_bus.resp_valid)
 );

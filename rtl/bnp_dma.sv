@@ -3,7 +3,8 @@
 // back in order without a reorder buffer. Read addresses go out at one burst per
 // cycle with the weight stream first, and write bursts go out once buffered whole.
 // Token buckets, outstanding-request counts and the post-reset quiet period live here.
-// A memory-side reset alone makes every client answer what it holds as bus errors.
+// A memory-side reset alone makes every client answer what it holds as bus errors,
+// and so does a tenant reset for the requests of that tenant not yet issued.
 module bnp_dma
   import bnp_pkg::*;
 (
@@ -195,6 +196,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (desc_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -226,6 +228,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (wgt_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -257,6 +260,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (bias_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -288,6 +292,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (op_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -319,6 +324,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (st_rd),
       .window          (cfg.window),
       .read_data       (read_data),
@@ -348,6 +354,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (st_wr),
       .window          (cfg.window),
       .head_addr       (wr_head_addr[0]),
@@ -380,6 +387,7 @@ module bnp_dma
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
+      .tenant_flush    (dmactl.tenant_flush),
       .port            (cpl_wr),
       .window          (cfg.window),
       .head_addr       (wr_head_addr[1]),

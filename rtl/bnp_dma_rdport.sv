@@ -4,7 +4,8 @@
 // every earlier burst of the client has returned, then plays out its error beats,
 // so it needs no data buffer and keeps its place in the beat order. A memory-side
 // reset plays out the rest of every burst we hold as bus error beats, oldest first,
-// and new requests wait until that is done.
+// and new requests wait until that is done. A burst of a tenant in reset is never
+// issued. It waits at the head like a denied burst and plays out bus error beats.
 module bnp_dma_rdport
   import bnp_pkg::*;
 #(
@@ -16,6 +17,8 @@ module bnp_dma_rdport
     input logic flush_start,
 
     bnp_dma_rd_if.dma port,
+
+    input logic [TENANTS-1:0] tenant_flush,
 
     input window_t [   TENANTS-1:0][WINDOWS-1:0] window,
     input logic    [AXI_DATA_W-1:0]              read_data,
@@ -132,7 +135,7 @@ module bnp_dma_rdport
     end
   end
 
-  // error beats of a denied burst, or of one dropped at a memory-side reset
+  // error beats of a denied burst, or of one dropped at a reset
   logic                    refuse_active;
   dma_err_e                refuse_err;
   logic     [ BURST_W-1:0] refuse_left;
@@ -141,9 +144,14 @@ module bnp_dma_rdport
   logic     [  SLOT_W-1:0] refuse_slot;
   logic                    refuse_slot_valid;
 
-  assign offer = head_valid && !head_denied && !refuse_active && !issued_full && !flushing;
-  assign refuse = head_valid && head_denied && !refuse_active && issued_empty && !flushing;
-  assign flush_grant = head_valid && !refuse_active && issued_empty && flushing;
+  logic                    head_flushed;
+
+  assign head_flushed = tenant_flush[head_tenant];
+  assign offer = head_valid && !head_denied && !refuse_active && !issued_full && !flushing &&
+      !head_flushed;
+  assign refuse = head_valid && head_denied && !refuse_active && issued_empty && !flushing &&
+      !head_flushed;
+  assign flush_grant = head_valid && !refuse_active && issued_empty && (flushing || head_flushed);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

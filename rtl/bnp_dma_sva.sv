@@ -28,7 +28,10 @@ module bnp_dma_sva
     input logic [           5:0] reads_open,
     input logic [           4:0] writes_open,
     input logic [RD_CLIENTS-1:0] rd_grant,
-    input logic [WR_CLIENTS-1:0] wr_grant
+    input logic [WR_CLIENTS-1:0] wr_grant,
+    input logic [   TENANTS-1:0] tenant_flush,
+    input logic [  TENANT_W-1:0] ar_tenant,
+    input logic [  TENANT_W-1:0] aw_tenant
 );
 
   // valid and payload held until accepted
@@ -89,34 +92,43 @@ module bnp_dma_sva
   a_wr_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant));
 
+  // no burst of a tenant in reset is issued
+  a_flush_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !tenant_flush[ar_tenant]);
+  a_flush_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> !tenant_flush[aw_tenant]);
+
 endmodule
 
 bind bnp_dma bnp_dma_sva u_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .axi_rst_n  (axi_rst_n),
-    .arvalid    (m_axi_arvalid),
-    .arready    (m_axi_arready),
-    .arid       (m_axi_arid),
-    .araddr     (m_axi_araddr),
-    .arlen      (m_axi_arlen),
-    .awvalid    (m_axi_awvalid),
-    .awready    (m_axi_awready),
-    .awid       (m_axi_awid),
-    .awaddr     (m_axi_awaddr),
-    .awlen      (m_axi_awlen),
-    .wvalid     (m_axi_wvalid),
-    .wready     (m_axi_wready),
-    .wdata      (m_axi_wdata),
-    .wstrb      (m_axi_wstrb),
-    .wlast      (m_axi_wlast),
-    .rready     (m_axi_rready),
-    .bready     (m_axi_bready),
-    .quiet      (quiet),
-    .ar_load    (ar_load),
-    .aw_load    (aw_load),
-    .reads_open (u_issue.reads_open),
-    .writes_open(u_issue.writes_open),
-    .rd_grant   (rd_grant),
-    .wr_grant   (wr_grant)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .axi_rst_n   (axi_rst_n),
+    .arvalid     (m_axi_arvalid),
+    .arready     (m_axi_arready),
+    .arid        (m_axi_arid),
+    .araddr      (m_axi_araddr),
+    .arlen       (m_axi_arlen),
+    .awvalid     (m_axi_awvalid),
+    .awready     (m_axi_awready),
+    .awid        (m_axi_awid),
+    .awaddr      (m_axi_awaddr),
+    .awlen       (m_axi_awlen),
+    .wvalid      (m_axi_wvalid),
+    .wready      (m_axi_wready),
+    .wdata       (m_axi_wdata),
+    .wstrb       (m_axi_wstrb),
+    .wlast       (m_axi_wlast),
+    .rready      (m_axi_rready),
+    .bready      (m_axi_bready),
+    .quiet       (quiet),
+    .ar_load     (ar_load),
+    .aw_load     (aw_load),
+    .reads_open  (u_issue.reads_open),
+    .writes_open (u_issue.writes_open),
+    .rd_grant    (rd_grant),
+    .wr_grant    (wr_grant),
+    .tenant_flush(dmactl.tenant_flush),
+    .ar_tenant   (u_issue.ar_tenant),
+    .aw_tenant   (aw_tenant)
 );

@@ -4,7 +4,8 @@
 // accepted and dropped. Every burst, sent or denied, enters the response queue in
 // order, and each request gets one response carrying the worst error of its bursts.
 // A memory-side reset turns every burst we hold into a bus error: its data is taken
-// and dropped, and it retires without waiting for a response.
+// and dropped, and it retires without waiting for a response. A burst of a tenant in
+// reset is dropped the same way at the head, and its buffered beats are skipped.
 module bnp_dma_wrport
   import bnp_pkg::*;
 #(
@@ -16,6 +17,8 @@ module bnp_dma_wrport
     input logic flush_start,
 
     bnp_dma_wr_if.dma port,
+
+    input logic [TENANTS-1:0] tenant_flush,
 
     input window_t [TENANTS-1:0][WINDOWS-1:0] window,
 
@@ -71,6 +74,7 @@ module bnp_dma_wrport
 
   typedef struct packed {
     logic denied;
+    logic dropped;
     logic last;
     logic [TENANT_W-1:0] tenant;
     logic [SLOT_W-1:0] slot;
@@ -121,6 +125,8 @@ module bnp_dma_wrport
   logic                  take;
   logic                  store;
   logic                  discard;
+  logic                  skip;
+  logic [  BEAT_PTR_W:0] skip_beats;
 
   // The drain side wins a bank conflict inside a burst, so a burst on the bus never
   // waits for data. On the first beat of a burst it yields to a beat being written.
@@ -148,8 +154,11 @@ module bnp_dma_wrport
       end
       if (read_en) begin
         drain_ptr <= drain_ptr + 1'b1;
+      end else if (skip) begin
+        drain_ptr <= drain_ptr + BEAT_PTR_W'(skip_beats);
       end
-      used <= used + (BEAT_PTR_W + 1)'(store) - (BEAT_PTR_W + 1)'(read_en);
+      used <= used + (BEAT_PTR_W + 1)'(store) - (BEAT_PTR_W + 1)'(read_en) -
+          (skip ? skip_beats : '0);
     end
   end
 
@@ -222,9 +231,27 @@ module bnp_dma_wrport
   assign head_beats_m1 = ready_head.beats_m1;
   assign head_tenant   = ready_head.tenant;
 
-  assign offer         = head_valid && !ready_head.denied && !sent_full && !flushing;
-  assign refuse        = head_valid && ready_head.denied && !sent_full && !flushing;
-  assign drop          = head_valid && !sent_full && flushing;
+  // Beats granted to the bus and not yet read out. A dropped burst skips its beats
+  // only when none are owed, because the feed reads the buffer in order.
+  logic [BEAT_PTR_W:0] owed;
+  logic                head_flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_start) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + (grant ? (BEAT_PTR_W + 1)'(head_beats_m1) + 1'b1 : '0) -
+          (BEAT_PTR_W + 1)'(read_en);
+    end
+  end
+
+  assign head_flushed = tenant_flush[ready_head.tenant];
+  assign offer = head_valid && !ready_head.denied && !sent_full && !flushing && !head_flushed;
+  assign refuse = head_valid && ready_head.denied && !sent_full && !flushing && !head_flushed;
+  assign drop = head_valid && !sent_full &&
+      (flushing || (head_flushed && (ready_head.denied || owed == '0)));
+  assign skip = drop && !flushing && !ready_head.denied;
+  assign skip_beats = (BEAT_PTR_W + 1)'(head_beats_m1) + 1'b1;
 
   // bursts awaiting their response, oldest first
   sent_t sent_head;
@@ -241,7 +268,12 @@ module bnp_dma_wrport
       .rst_n(rst_n),
       .push(grant || refuse_grant || drop),
       .push_data({
-        refuse_grant, ready_head.last, ready_head.tenant, ready_head.slot, ready_head.slot_valid
+        refuse_grant,
+        drop,
+        ready_head.last,
+        ready_head.tenant,
+        ready_head.slot,
+        ready_head.slot_valid
       }),
       .pop(retire),
       .head(sent_head),
@@ -260,7 +292,7 @@ module bnp_dma_wrport
       .rst_n    (rst_n),
       .push     (b_hit),
       .push_data(b_error),
-      .pop      (retire && !sent_head.denied && !reply_empty),
+      .pop      (retire && !sent_head.denied && !sent_head.dropped && !reply_empty),
       .head     (reply_error),
       .empty    (reply_empty),
       .full     (),
@@ -277,13 +309,14 @@ module bnp_dma_wrport
   logic     [  SLOT_W-1:0] resp_slot;
   logic                    resp_slot_valid;
 
-  assign retire = !sent_empty && (sent_head.denied || !reply_empty || flushing);
+  assign retire = !sent_empty &&
+      (sent_head.denied || sent_head.dropped || !reply_empty || flushing);
 
   always_comb begin
     burst_err = DE_OK;
     if (sent_head.denied) begin
       burst_err = DE_WINDOW;
-    end else if (reply_empty || reply_error) begin
+    end else if (sent_head.dropped || reply_empty || reply_error) begin
       burst_err = DE_BUS;
     end
     worst_err = (burst_err > request_err) ? burst_err : request_err;

@@ -7,6 +7,7 @@ module bnp_dma_wrport_sva (
     input logic [8:0] used,
     input logic       take,
     input logic       data_last,
+    input logic       skip,
     input logic       burst_end,
     input logic       request_end
 );
@@ -19,6 +20,9 @@ module bnp_dma_wrport_sva (
   a_flush_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !read_en);
 
+  // beats are skipped only while the feed reads none
+  a_skip_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> !read_en);
   // data_last marks exactly the last beat of each request
   a_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -34,6 +38,7 @@ bind bnp_dma_wrport bnp_dma_wrport_sva u_sva (
     .used       (9'(used)),
     .take       (take),
     .data_last  (port.data_last),
+    .skip       (skip),
     .burst_end  (filling_pop),
     .request_end(filling.last)
 );

@@ -1,4 +1,4 @@
-// Scheduler and containment view of the DMA: token buckets, outstanding work, quiet period
+// Scheduler and containment view of the DMA: buckets, outstanding work, quiet period, tenant cut
 interface bnp_dmactl_if;
   import bnp_pkg::*;
 
@@ -10,11 +10,14 @@ interface bnp_dmactl_if;
   logic [JOB_SLOTS-1:0] slot_busy;
   logic [TENANTS-1:0] tenant_busy;
   logic quiet;
+  logic [TENANTS-1:0] tenant_flush;
 
   modport sched(output take_valid, output take_tenant, output take_bytes, input bucket_ok,
                 input slot_busy, input tenant_busy, input quiet);
   modport dma(input take_valid, input take_tenant, input take_bytes, output bucket_ok,
-              output slot_busy, output tenant_busy, output quiet);
+              output slot_busy, output tenant_busy, output quiet, input tenant_flush);
+  modport contain(input take_valid, input take_tenant, input take_bytes, input bucket_ok,
+                  input slot_busy, input tenant_busy, input quiet, output tenant_flush);
   modport monitor(input take_valid, input take_tenant, input take_bytes, input bucket_ok,
-                  input slot_busy, input tenant_busy, input quiet);
+                  input slot_busy, input tenant_busy, input quiet, input tenant_flush);
 endinterface

@@ -141,7 +141,7 @@ module bnp_top
       .reg_bus   (counter_reg.target),
       .ctrl      (ctrl.contain),
       .cnt       (cnt.contain),
-      .dma_status(dmactl.monitor)
+      .dma_status(dmactl.contain)
   );
 
   bnp_job_fetch u_job_fetch (

@@ -267,6 +267,9 @@ module tb_contain;
             fail($sformatf("tenant %0d stays in reset after its clear", t));
           if (!ctrl.in_reset[t] && prev_in_reset[t] && !prev_clear[t])
             fail($sformatf("tenant %0d left reset without a clear", t));
+          // the DMA cut follows the request and ends with the clear pulse
+          if (dma_status.tenant_flush[t] != (prev_reset_req[t] || (prev_in_reset[t] && !prev_clear[t])))
+            fail($sformatf("DMA cut of tenant %0d", t));
           if (idle_run[t] > CLEAR_BOUND)
             fail($sformatf("tenant %0d idle in reset but not cleared", t));
         end

@@ -1,6 +1,6 @@
 // bnp_dma against random clients, an AXI4 memory model and a reference written from
 // the interface specification (splitting, firewall, buckets, busy counts, quiet period,
-// memory-side reset)
+// memory-side reset, tenant reset)
 module tb_dma;
   import bnp_pkg::*;
 
@@ -109,6 +109,7 @@ module tb_dma;
   logic                                        take_valid = 1'b0;
   logic        [    TENANT_W-1:0]              take_tenant = '0;
   logic        [STEP_BYTES_W-1:0]              take_bytes = '0;
+  logic        [     TENANTS-1:0]              tenant_flush = '0;
 
   assign cfg.window = window;
   assign cfg.bucket = bucket;
@@ -119,6 +120,7 @@ module tb_dma;
   assign dmactl.take_valid = take_valid;
   assign dmactl.take_tenant = take_tenant;
   assign dmactl.take_bytes = take_bytes;
+  assign dmactl.tenant_flush = tenant_flush;
 
   bnp_dma u_dma (
       .clk          (clk),
@@ -209,6 +211,16 @@ module tb_dma;
   int flush_open[RD_CLIENTS];
   longint err_lo = -1;
   longint err_hi = -1;
+  int serial_next = 0;
+
+  // tenant reset
+  int cut_tenant = -1;
+  int avoid_tenant = -1;
+  bit cut_start = 1'b0;
+  bit cut_stop = 1'b0;
+  bit cut_active = 1'b0;
+  longint cut_edge = -1;
+  bit cut_addr[longint];
 
   // coverage
   int max_reads = 0;
@@ -228,6 +240,15 @@ module tb_dma;
   int first_cycle_aw = 0;
   int first_cycle_due = 0;
   longint flush_time = 0;
+  int cut_on_bus_rd = 0;
+  int cut_on_bus_wr = 0;
+  int cut_queued_rd = 0;
+  int cut_queued_wr = 0;
+  int cut_behind = 0;
+  int cut_beats = 0;
+  int cut_writes = 0;
+  int cut_late_bursts = 0;
+  int cut_others = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -253,6 +274,9 @@ module tb_dma;
     bit last;
     int tenant;
     bit flushed;    // held at a memory-side reset
+    bit cut;        // of a tenant in reset and not issued, or denied
+    bit cut_late;   // requested while its tenant was already cut off
+    int serial;
     bit head;       // at the head of its client then
     longint taken;  // cycle its request was accepted
   } burst_t;
@@ -286,6 +310,9 @@ module tb_dma;
       left -= n;
       b.last = (left == 0);
       b.flushed = 1'b0;
+      b.cut = 1'b0;
+      b.cut_late = 1'b0;
+      b.serial = serial_next++;
       b.head = 1'b0;
       b.taken = cycle;
       addr += n * GRANULE;
@@ -452,6 +479,9 @@ module tb_dma;
     longint base = longint'(window[tenant][w].base);
     longint limit = longint'(window[tenant][w].limit);
     longint granule;
+    if (tenant == avoid_tenant) tenant = (tenant + 1) % REGIONS;
+    base  = longint'(window[tenant][w].base);
+    limit = longint'(window[tenant][w].limit);
     if (tenant >= REGIONS) begin
       granule = region[urange(0, REGIONS-1)] / GRANULE + urange(0, 12000);
     end else begin
@@ -517,6 +547,14 @@ module tb_dma;
     burst_t bursts[$];
     split(r, 1'b0, bursts);
     foreach (bursts[i]) begin
+      if (cut_active && bursts[i].tenant == cut_tenant) begin
+        bursts[i].cut = 1'b1;
+        bursts[i].cut_late = 1'b1;
+        cut_late_bursts++;
+        cut_addr[bursts[i].addr] = 1'b1;
+        exp_rd[c].push_back(bursts[i]);
+        continue;
+      end
       exp_rd[c].push_back(bursts[i]);
       if (bursts[i].denied) begin
         exp_deny[bursts[i].tenant]++;
@@ -533,6 +571,12 @@ module tb_dma;
     burst_t bursts[$];
     split(r, 1'b1, bursts);
     foreach (bursts[i]) begin
+      automatic bit late = cut_active && bursts[i].tenant == cut_tenant;
+      if (late) begin
+        bursts[i].cut = 1'b1;
+        bursts[i].cut_late = 1'b1;
+        cut_late_bursts++;
+      end
       exp_wr[w].push_back(bursts[i]);
       for (int k = 0; k < bursts[i].beats; k++) begin
         wbeat_t b;
@@ -540,9 +584,11 @@ module tb_dma;
         b.strb = chance(60) ? '1 : {$urandom(), $urandom()};
         drive_w[w].push_back(b);
         drive_w_last[w].push_back(bursts[i].last && k == bursts[i].beats - 1);
-        if (!bursts[i].denied) exp_w[w].push_back(b);
+        if (!bursts[i].denied && !late) exp_w[w].push_back(b);
       end
-      if (bursts[i].denied) begin
+      if (late) begin
+        cut_addr[bursts[i].addr] = 1'b1;
+      end else if (bursts[i].denied) begin
         exp_deny[bursts[i].tenant]++;
         denied_bursts++;
       end else begin
@@ -618,6 +664,96 @@ module tb_dma;
     reads_out = 0;
     weight_out = 0;
     writes_out = 0;
+  endfunction
+
+  // At a tenant cut every burst of the tenant not presented on the master by now is
+  // never issued. Its reads come back as bus error beats and its writes are dropped.
+  task automatic apply_cut();
+    bit dropped[int];
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      burst_t keep[$];
+      foreach (exp_ar[c][i]) begin
+        if (exp_ar[c][i].tenant == cut_tenant && !(i == 0 && ar_shown && int'(m_axi_arid) == c)) begin
+          dropped[exp_ar[c][i].serial] = 1'b1;
+          cut_addr[exp_ar[c][i].addr] = 1'b1;
+          cut_queued_rd++;
+          if (keep.size() != 0) cut_behind++;
+        end else begin
+          keep.push_back(exp_ar[c][i]);
+        end
+      end
+      exp_ar[c] = keep;
+      foreach (exp_rd[c][i]) begin
+        if (exp_rd[c][i].tenant == cut_tenant) begin
+          if (exp_rd[c][i].denied || dropped.exists(exp_rd[c][i].serial)) begin
+            exp_rd[c][i].cut  = 1'b1;
+            exp_rd[c][i].head = (i == 0);
+          end else begin
+            cut_on_bus_rd++;
+          end
+        end
+      end
+    end
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      burst_t keep[$];
+      wbeat_t beats[$];
+      int k = 0;
+      foreach (exp_aw[w][i]) begin
+        automatic bit kept = !(exp_aw[w][i].tenant == cut_tenant &&
+                               !(i == 0 && aw_shown && int'(m_axi_awid) == CL_STATE_WR + w));
+        for (int j = 0; j < exp_aw[w][i].beats; j++) begin
+          if (k >= exp_w[w].size()) fail("write data model ran dry at the cut");
+          else if (kept) beats.push_back(exp_w[w][k]);
+          k++;
+        end
+        if (kept) begin
+          keep.push_back(exp_aw[w][i]);
+        end else begin
+          dropped[exp_aw[w][i].serial] = 1'b1;
+          cut_addr[exp_aw[w][i].addr] = 1'b1;
+          cut_queued_wr++;
+          if (keep.size() != 0) cut_behind++;
+        end
+      end
+      if (k != exp_w[w].size()) fail("write data model out of step at the cut");
+      exp_aw[w] = keep;
+      exp_w[w]  = beats;
+      foreach (exp_wr[w][i]) begin
+        if (exp_wr[w][i].tenant == cut_tenant) begin
+          if (exp_wr[w][i].denied || dropped.exists(exp_wr[w][i].serial)) exp_wr[w][i].cut = 1'b1;
+          else cut_on_bus_wr++;
+        end
+      end
+    end
+    cut_active = 1'b1;
+  endtask
+
+  function automatic bit tenant_pending(input int t);
+    if (tenant_now[t] != 0) return 1'b1;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if ((rq_valid[c] && int'(rq[c].tenant) == t) || (next_rd_ok[c] && int'(next_rd[c].tenant) == t))
+        return 1'b1;
+    end
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      if ((wq_valid[w] && int'(wq[w].tenant) == t) || (next_wr_ok[w] && int'(next_wr[w].tenant) == t))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int queued_of(input int t);
+    int n = 0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      for (int i = 1; i < exp_ar[c].size(); i++) begin
+        if (exp_ar[c][i].tenant == t && exp_ar[c][0].tenant != t) n++;
+      end
+    end
+    for (int w = 0; w < WR_CLIENTS; w++) begin
+      for (int i = 1; i < exp_aw[w].size(); i++) begin
+        if (exp_aw[w][i].tenant == t && exp_aw[w][0].tenant != t) n++;
+      end
+    end
+    return n;
   endfunction
 
   function automatic bit clients_idle();
@@ -772,6 +908,7 @@ module tb_dma;
       ar_new = m_axi_arvalid && !ar_shown;
       if (ar_new) begin
         ar_epoch = epoch;
+        if (cut_active) cut_others++;
         if (in_quiet_window) fail("read address issued in the quiet period");
         if (m_axi_arid >= RD_CLIENTS) begin
           fail($sformatf("read ID %0d", m_axi_arid));
@@ -795,7 +932,9 @@ module tb_dma;
         b.epoch = ar_epoch;
         if (ar_epoch == epoch && b.id < RD_CLIENTS && exp_ar[b.id].size() != 0) begin
           automatic burst_t e = exp_ar[b.id].pop_front();
-          if (e.addr != b.addr || e.beats != b.len + 1) begin
+          if (cut_active && cut_addr.exists(b.addr) && (e.addr != b.addr || e.beats != b.len + 1)) begin
+            fail($sformatf("read burst at %h of tenant %0d issued after its cut", b.addr, cut_tenant));
+          end else if (e.addr != b.addr || e.beats != b.len + 1) begin
             fail($sformatf(
                  "read burst ID %0d: %h+%0d, expected %h+%0d",
                  b.id,
@@ -862,6 +1001,7 @@ module tb_dma;
       if (aw_new) begin
         automatic int w = int'(m_axi_awid) - CL_STATE_WR;
         aw_epoch = epoch;
+        if (cut_active) cut_others++;
         if (in_quiet_window) fail("write address issued in the quiet period");
         if (w < 0 || w >= WR_CLIENTS) begin
           fail($sformatf("write ID %0d", m_axi_awid));
@@ -887,7 +1027,9 @@ module tb_dma;
         b.epoch = aw_epoch;
         if (aw_epoch == epoch && w >= 0 && w < WR_CLIENTS && exp_aw[w].size() != 0) begin
           automatic burst_t e = exp_aw[w].pop_front();
-          if (e.addr != b.addr || e.beats != b.len + 1) begin
+          if (cut_active && cut_addr.exists(b.addr) && (e.addr != b.addr || e.beats != b.len + 1)) begin
+            fail($sformatf("write burst at %h of tenant %0d issued after its cut", b.addr, cut_tenant));
+          end else if (e.addr != b.addr || e.beats != b.len + 1) begin
             fail($sformatf(
                  "write burst ID %0d: %h+%0d, expected %h+%0d",
                  b.id,
@@ -911,6 +1053,9 @@ module tb_dma;
         w_has_data.push_back(have);
       end
       aw_shown = m_axi_awvalid && !m_axi_awready;
+
+      // -------- tenant cut, seen on the bus from the edge after it is driven
+      if (cycle == cut_edge + 1) apply_cut();
 
       // -------- read data from the memory
       if (m_axi_rvalid && m_axi_rready) begin
@@ -953,7 +1098,19 @@ module tb_dma;
           end else begin
             automatic burst_t b = exp_rd[c][0];
             automatic bit last = b.last && (rd_beat_index[c] == b.beats - 1);
-            if (b.flushed && (b.denied || sent_r[c].size() == 0)) begin
+            if (b.cut) begin
+              // a denied burst already refused at the head keeps its window error
+              if (!(beat_err[c] == DE_BUS ||
+                    (b.denied && b.head && !b.cut_late && beat_err[c] == DE_WINDOW))) begin
+                fail($sformatf("client %0d: beat err %0d for a burst of a tenant in reset", c,
+                               beat_err[c]));
+              end
+              if (beat_data[c] != '0) fail($sformatf("client %0d: cut beat with data", c));
+              if (b.denied && !b.cut_late && rd_beat_index[c] == 0 && beat_err[c] == DE_BUS) begin
+                exp_deny[b.tenant]--;
+              end
+              cut_beats++;
+            end else if (b.flushed && (b.denied || sent_r[c].size() == 0)) begin
               // answered by the memory-side reset, except a denied burst already playing
               if (!(beat_err[c] == DE_BUS || (b.denied && b.head && beat_err[c] == DE_WINDOW))) begin
                 fail($sformatf("client %0d: beat err %0d after a memory-side reset", c,
@@ -1010,11 +1167,18 @@ module tb_dma;
             automatic burst_t   b = exp_wr[w].pop_front();
             automatic dma_err_e e = DE_OK;
             automatic dma_err_e e_flushed = DE_OK;
-            if (b.denied) begin
-              // refused before a memory-side reset, or dropped by it
+            if (b.denied && b.cut_late) begin
+              e = DE_BUS;
+              e_flushed = DE_BUS;
+            end else if (b.denied) begin
+              // refused before a reset, or dropped by it
               e = DE_WINDOW;
-              e_flushed = b.flushed ? DE_BUS : DE_WINDOW;
-              if (b.flushed) deny_slack[b.tenant]++;
+              e_flushed = (b.flushed || b.cut) ? DE_BUS : DE_WINDOW;
+              if (b.flushed || b.cut) deny_slack[b.tenant]++;
+            end else if (b.cut) begin
+              e = DE_BUS;
+              e_flushed = DE_BUS;
+              cut_writes++;
             end else if (sent_b[w].size() != 0) begin
               if (sent_b[w].pop_front()) begin
                 e = DE_BUS;
@@ -1144,6 +1308,18 @@ module tb_dma;
     end else if (bus_release_pending) begin
       axi_rst_n <= 1'b1;
       bus_release_pending = 1'b0;
+    end
+
+    // tenant cut
+    if (cut_start) begin
+      tenant_flush[cut_tenant] <= 1'b1;
+      cut_edge  = cycle;
+      cut_start = 1'b0;
+    end
+    if (cut_stop) begin
+      tenant_flush <= '0;
+      cut_active = 1'b0;
+      cut_stop = 1'b0;
     end
 
     // memory handshakes
@@ -1506,6 +1682,54 @@ module tb_dma;
                      flush_writes));
     end
 
+    // Tenant reset under long latency, so that the tenant has bursts on the bus and
+    // more queued behind other tenants' bursts. Its queued bursts and the requests it
+    // makes while cut off are answered here, the others run on unchanged. The cut
+    // ends only once the tenant has nothing open, as in containment.
+    for (int round = 0; round < 2; round++) begin
+      int waited = 0;
+      new_windows(round == 0);
+      lat_min = 200;
+      lat_max = 300;
+      backpressure = 10;
+      cut_tenant = urange(0, REGIONS - 1);
+      start_traffic(200, 200);
+      repeat (1500) @(negedge clk);
+      while (!(queued_of(cut_tenant) >= 3 && reads_out >= 8 && writes_out >= 2)) begin
+        @(negedge clk);
+        if (reqs_left[RD_CLIENTS] < 20) start_traffic(200, 200);
+        if (++waited > 200000) $fatal(1, "tb_dma: tenant %0d never queued behind others", cut_tenant);
+      end
+      $display("tb_dma: tenant %0d cut at cycle %0d with %0d bursts queued behind others, %0d reads and %0d writes outstanding",
+               cut_tenant, cycle, queued_of(cut_tenant), reads_out, writes_out);
+      cut_start = 1'b1;
+      repeat (3000) @(negedge clk);
+      avoid_tenant = cut_tenant;
+      waited = 0;
+      while (tenant_pending(cut_tenant)) begin
+        @(negedge clk);
+        if (++waited > 200000) $fatal(1, "tb_dma: tenant %0d still busy after its cut", cut_tenant);
+      end
+      cut_stop = 1'b1;
+      repeat (4) @(negedge clk);
+      avoid_tenant = -1;
+      start_traffic(60, 60);
+      wait_drained("tenant reset", 1000000);
+      check_phase("tenant reset");
+      cut_addr.delete();
+    end
+    lat_min = 1;
+    lat_max = 300;
+    backpressure = 30;
+    if (cut_on_bus_rd == 0 || cut_on_bus_wr == 0 || cut_queued_rd == 0 || cut_queued_wr == 0 ||
+        cut_behind == 0 || cut_beats == 0 || cut_writes == 0 || cut_late_bursts == 0 ||
+        cut_others == 0) begin
+      fail($sformatf(
+           "tenant reset: %0d+%0d on the bus, %0d+%0d queued (%0d behind others), %0d beats and %0d writes answered, %0d late, %0d others issued",
+           cut_on_bus_rd, cut_on_bus_wr, cut_queued_rd, cut_queued_wr, cut_behind, cut_beats,
+           cut_writes, cut_late_bursts, cut_others));
+    end
+
     if (edge_hits == 0 || denied_bursts == 0 || bus_errors == 0) begin
       fail($sformatf(
            "coverage: %0d edge requests, %0d denied, %0d bus errors",
@@ -1521,6 +1745,9 @@ module tb_dma;
         orphan_aw);
     $display("tb_dma: memory-side reset answered %0d read beats and %0d write requests, reads within %0d cycles; first cycle after release: %0d read (%0d due), %0d write addresses",
              flush_beats, flush_writes, flush_time, first_cycle_ar, first_cycle_due, first_cycle_aw);
+    $display("tb_dma: tenant reset cut %0d reads and %0d writes on the bus, answered %0d+%0d queued (%0d behind others) and %0d late bursts with %0d error beats and %0d write responses; %0d bursts of others issued meanwhile",
+             cut_on_bus_rd, cut_on_bus_wr, cut_queued_rd, cut_queued_wr, cut_behind, cut_late_bursts,
+             cut_beats, cut_writes, cut_others);
     $display("PASS dma (seed %0d, %0d cycles, %0d requests)", seed, cycle, requests_done);
     $finish;
   end
