@@ -1,5 +1,7 @@
 # Whole-design elaboration: fails on latches, combinational loops, undriven or
-# multiply driven nets, for the full and the pnr build.
+# multiply driven nets, for the full and the pnr build. The second pass keeps the
+# hierarchy, because a module output left undriven on a net that the parent drives
+# only shows as a conflict while the modules are still separate.
 foreach build {full pnr} {
   yosys design -reset
   yosys read_slang -f rtl/$build.f --top bnp_top
@@ -9,4 +11,11 @@ foreach build {full pnr} {
   yosys flatten
   yosys check -assert
   puts "elab $build: no latch, loop, undriven or multiply driven net"
+
+  yosys design -reset
+  yosys read_slang -f rtl/$build.f --top bnp_top --keep-hierarchy
+  yosys hierarchy -check -top bnp_top
+  yosys proc
+  yosys check -assert
+  puts "elab $build, hierarchy kept: no multiply driven net between modules"
 }
