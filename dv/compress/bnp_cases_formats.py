@@ -99,9 +99,9 @@ def largest_case():
 X_SCALE = 1.0 / 32.0
 H_SCALE = 1.0 / 128.0
 ACCURACY_SHAPES = {
-    # features, cells, projection, layer-0 k_x
-    "pnr": (40, 64, 128, 64, 20),
-    "full": (80, 128, 256, 128, 48),
+    # features, cells, projected-LSTM cells, projection
+    "pnr": (40, 64, 128, 64),
+    "full": (80, 128, 256, 128),
 }
 
 
@@ -203,15 +203,20 @@ def accuracy_case(size="pnr", seed=301, split=(64, 36)):
     case = Case(size, seed)
     rng = case.rng
     lanes, streams = case.lanes, case.streams
-    features, cells, wide, proj, kx0 = ACCURACY_SHAPES[size]
-    half = lambda width: width // 2
+    features, cells, wide, proj = ACCURACY_SHAPES[size]
+
+    # Density 1/4 as in the reference workload, rounded up to whole groups
+    def quarter(width):
+        return -(-width // (4 * lanes)) * lanes
+
     stacks = {
-        "lstm": [(LSTM, features, cells, 0, kx0, half(cells), 0, H_SCALE, ACT_NONE, 1.0, 1.5),
-                 (PLSTM, cells, wide, proj, half(cells), half(proj), half(wide), 1.0 / 64.0, ACT_NONE, 2.0, 1.5),
-                 (FC, proj, proj // 2, 0, half(proj), 0, 0, 1.0 / 32.0, ACT_NONE, 2.0, 0.0)],
-        "gru": [(GRU, features, cells, 0, kx0, half(cells), 0, H_SCALE, ACT_NONE, 1.0, 1.5),
-                (GRU, cells, cells, 0, half(cells), half(cells), 0, H_SCALE, ACT_NONE, 1.5, 1.2),
-                (GRU, cells, cells, 0, half(cells), half(cells), 0, H_SCALE, ACT_NONE, 1.5, 1.2)],
+        "lstm": [(LSTM, features, cells, 0, quarter(features), quarter(cells), 0, H_SCALE, ACT_NONE, 1.0, 1.5),
+                 (PLSTM, cells, wide, proj, quarter(cells), quarter(proj), quarter(wide), 1.0 / 64.0, ACT_NONE,
+                  2.0, 1.5),
+                 (FC, proj, proj // 2, 0, quarter(proj), 0, 0, 1.0 / 32.0, ACT_NONE, 2.0, 0.0)],
+        "gru": [(GRU, features, cells, 0, quarter(features), quarter(cells), 0, H_SCALE, ACT_NONE, 1.0, 1.5),
+                (GRU, cells, cells, 0, quarter(cells), quarter(cells), 0, H_SCALE, ACT_NONE, 1.5, 1.2),
+                (GRU, cells, cells, 0, quarter(cells), quarter(cells), 0, H_SCALE, ACT_NONE, 1.5, 1.2)],
     }
     frames = sum(split)
     inputs = speech_features(rng, frames, streams, features)
