@@ -60,3 +60,24 @@ pnr:
 .PHONY: mutants
 mutants:
 	@dv/mutants/run -j $(JOBS)
+
+# Accuracy against onnxruntime, and the full-size runs that are too long for make test. The
+# test-NAME targets are listed explicitly because make skips pattern rules for phony targets.
+LONG_TESTS := accuracy_full formats_full largest_matrix
+TOP_TESTS := $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+
+.PHONY: accuracy accuracy-full formats-full largest-matrix
+
+formats-full:
+	@dv/run_tests $(BUILD) dv/top/formats_full
+
+accuracy accuracy-full:
+	@dv/run_tests $(BUILD) dv/top/$(subst -,_,$@); status=$$?; \
+	  cat $(BUILD)/$(subst -,_,$@)/check.log 2>/dev/null; exit $$status
+
+largest-matrix:
+	@dv/run_tests $(BUILD) dv/top/largest_matrix; status=$$?; \
+	  grep -h "largest_matrix:" $(BUILD)/largest_matrix/sim.log 2>/dev/null; exit $$status
+
+test-formats test-formats_full test-accuracy test-accuracy_full test-largest_matrix:
+	@dv/run_tests $(BUILD) dv/top/$(@:test-%=%)
