@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from bnp_compress import (ACT_NONE, ACT_RELU, ACT_SIGMOID, ACT_TANH, FC, GATES, GRU, INT4, INT8, LSTM,  # noqa: E402
                           PLSTM, Case, Matrix, fc, gru, lstm, pick_rq, place_model, plstm, prune_part, quantize,
-                          random_bits, random_cells, random_columns, region_sizes, widths)
+                          SIZES, random_bits, random_cells, random_columns, region_sizes, widths)
 
 
 # Directed cases, one job each
@@ -31,8 +31,7 @@ def single_job(size, seed, specs, frames, active=None, reset=None, tenant=0):
 
 def formats_cases(size="pnr"):
     """Named builders of the small directed cases, in run order."""
-    lanes, streams, max_cols = Case(size, 0).lanes, Case(size, 0).streams, Case(size, 0).max_cols
-    n = lanes
+    n, streams, max_cols = SIZES[size]
     cases = {}
 
     # INT4 in gates and projection, alone and mixed, with group counts that leave part of a beat
