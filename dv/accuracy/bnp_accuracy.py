@@ -230,7 +230,7 @@ def check_stack(name, stack, initial, final, description):
         saturated = float(np.mean((values == 127) | (values == -128)))
         zero = float(np.mean(values == 0))
         spread = float(np.sqrt(np.mean(values.astype(np.float64) ** 2)))
-        print(f"{index:>5} {kinds[info['type']]:>15} {errors.size:>8} {100 * np.mean(errors <= WITHIN):>8.3f}% "
+        print(f"{index:>5} {kinds[info['type']]:>15} {errors.size:>8} {100 * np.mean(errors <= WITHIN):>8.4f}% "
               f"{int(np.sum(errors > LIMIT)):>7} {errors.max():>7.2f} {spread:>8.1f} {100 * saturated:>9.2f}% "
               f"{100 * zero:>6.2f}%")
         if saturated > 0.05 or zero > 0.10 or spread < 16:
@@ -239,7 +239,7 @@ def check_stack(name, stack, initial, final, description):
     errors = np.concatenate(all_errors)
     share = float(np.mean(errors <= WITHIN))
     beyond = int(np.sum(errors > LIMIT))
-    print(f"{name} stack: {100 * share:.3f}% within {WITHIN} LSB, {beyond} beyond {LIMIT} LSB, "
+    print(f"{name} stack: {100 * share:.4f}% within {WITHIN} LSB, {beyond} beyond {LIMIT} LSB, "
           f"worst {errors.max():.2f} LSB")
     return share >= SHARE and beyond == 0 and not degenerate
 

@@ -1,0 +1,19 @@
+// Accuracy stacks at full size: two jobs per stack carry the state across a doorbell, bit-exact to the model,
+// and the final image goes to the onnxruntime comparison
+module tb_accuracy_full;
+  `include "bnp_top_bench.svh"
+
+  initial begin
+    watchdog_limit = 200_000_000;
+    settings_from_plusargs();
+    load_case("accuracy");
+    mem.latency_min = 1;
+    mem.latency_max = 300;
+    mem.backpressure_pct = 20;
+    reset_block();
+    check_identity();
+    run_case(100_000_000);
+    mem.image.save("accuracy_final.mem");
+    finish("accuracy_full");
+  end
+endmodule

@@ -51,7 +51,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the block thro
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy;
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy,
+onnx and onnxruntime;
 `.ci/run` installs what is missing and then runs the test command:
 
 ```
@@ -63,6 +64,10 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8); waivers in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | every unit test (`dv/unit`, full and pnr size) and top-level test (`dv/top`), closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
+| `make accuracy` | the accuracy stacks at the pnr size against onnxruntime (`dv/top/accuracy`), printing the comparison; part of `make test`, because its simulation and check take about 1.5 minutes |
+| `make accuracy-full` | the same stacks at full size (`dv/top/accuracy_full`); outside `make test` because its simulation takes about 5 CPU minutes after a full-size build |
+| `make formats-full` | the directed cases of `dv/top/formats` at full size (`dv/top/formats_full`); outside `make test` because of its build and run time |
+| `make largest-matrix` | a dense projected LSTM whose gate matrix is 4,096 rows by 1,024 columns, at full size (`dv/top/largest_matrix`); outside `make test` because of its build and run time |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
@@ -70,7 +75,43 @@ make lint test elab mutants
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
 bound checkers used in simulation. Test data comes from the compressor in
 `dv/compress`, which prunes, quantizes and packs weights and also holds a second,
-independent integer model of the arithmetic.
+independent integer model of the arithmetic. The directed cases of `dv/top/formats` and
+the accuracy stacks are written by `dv/compress/bnp_cases_formats.py`.
+
+`dv/top/formats` runs the directed format and shape cases at the pnr size one after
+another, with a block reset between them, and reports each by name. Every case is
+bit-exact against the reference model: INT4 gate and projection matrices (alone and
+mixed with INT8), GRU layers in INT8 and INT4, GRU rows of two, four and eight groups
+(timed at a fixed 64-cycle latency), FC layers with each activation in both formats,
+dense matrices including one as wide as the build allows, an FC layer of 4,096 rows,
+one active stream (the first and the last), a one-frame job and a 64-frame job.
+`dv/top/formats_full` runs the same cases at full size, except the 4,096-row FC layer,
+which `dv/top/largest_matrix` covers there together with the widest gate matrix.
+
+## Accuracy check
+
+The accuracy test runs two stacks of three layers for 100 frames on every stream, in
+two jobs of 64 and 36 frames on the same stream group, so the state is carried across
+a doorbell. Tenant 0 runs an LSTM layer, a projected LSTM and an FC layer, and tenant 1
+three GRU layers. The data is shaped like a trained speech encoder: the inputs are
+normalized features with frame-to-frame correlation at a scale of 1/32, the weights
+are pruned and quantized per gate at their peak, h is at 1/128, and the projection and
+FC outputs at 1/64 and 1/32. Both jobs are bit-exact against the reference model, and
+the memory image after the run goes to `dv/accuracy/bnp_accuracy.py`.
+
+The checker builds each stack as an ONNX graph from the dequantized weights, biases and
+inputs (the integers times their scales) and runs it in onnxruntime. LSTM and GRU layers
+use the LSTM and GRU operators (GRU with `linear_before_reset`). The LSTM operator has no
+projection, so a projected LSTM runs it one frame at a time on `[x_t, r_t-1]` with the
+recurrent weights in W, followed by the projection as a MatMul. An FC layer is a MatMul
+with its activation. We compare layer by layer against onnxruntime's own float chain:
+each onnxruntime layer gets the float output of the layer below, not the engine's, so
+the errors of the lower layers add up in the upper ones. The engine's INT8 outputs of
+every layer, read from memory and dequantized with the layer's output scale, are
+compared with the float outputs in units of the output LSB. A stack passes when 99.9%
+of its outputs are within 3 LSB and none is beyond 8. The test also fails when a
+layer's outputs are degenerate (more than 5% saturated, more than 10% zero, or an RMS
+below 16 LSB), and prints those fractions.
 
 ## Measured results
 
@@ -83,6 +124,13 @@ independent integer model of the arithmetic.
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
 | activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
+| accuracy against onnxruntime, LSTM, projected-LSTM and FC stack, 100 frames of 8 streams in two jobs, pnr size | 100.000% within 3 LSB, none beyond 8, worst 2.17 LSB (per layer 1.75, 1.72, 2.17) | 99.9% within 3 LSB, none beyond 8 | `make accuracy` |
+| accuracy against onnxruntime, three GRU layers, likewise | 100.000% within 3 LSB, none beyond 8, worst 2.11 LSB (per layer 1.31, 1.70, 2.11) | 99.9% within 3 LSB, none beyond 8 | `make accuracy` |
+| accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size | 99.9999% within 3 LSB (2 of 2,048,000 outputs beyond), none beyond 8, worst 3.19 LSB (per layer 3.19, 1.82, 2.20) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
+| accuracy, three GRU layers, 100 frames of 64 streams, full size | 100.000% within 3 LSB, none beyond 8, worst 2.71 LSB (per layer 1.89, 2.57, 2.71) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
+| GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 29,422 for 6,144, 30,030 for 12,288, 34,076 for 24,576 | none stated | `make test-formats` |
+| GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 130,651 for 49,152, 129,300 for 49,152, 131,560 for 98,304 | none stated | `make formats-full` |
+| dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,008 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
 | mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
 
 The pnr-size layout and full-size timing have not been obtained yet (see below).
@@ -104,8 +152,10 @@ not fail `make test`. Beyond that list:
   48-bit tags, one comparison per stage. The MAC array's `ready` reaches back through
   the activation unit's row acceptance combinationally. None of these has been timed.
 - GRU layers with rows of four groups or fewer run at about half rate, because an n row
-  waits until its cell's r row has left the sigmoid.
+  waits until its cell's r row has left the sigmoid. At full size, 16 frames of 768 rows
+  of four groups take as long as the same layer with eight groups (see the results
+  table).
 - The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
   finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
-- Coverage measurement, the accuracy test against onnxruntime and the gate-level run
-  of the synthesized netlist do not exist yet.
+- Coverage measurement and the gate-level run of the synthesized netlist do not exist
+  yet.
