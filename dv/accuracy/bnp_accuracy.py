@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "compress"))
 
-from bnp_compress import FC, GATES, GRU, LSTM, PLSTM, ACT_NONE, ACT_RELU, ACT_SIGMOID, ACT_TANH, Image, \
+from bnp_compress import FC, GATES, GRU, INT8, LSTM, PLSTM, ACT_NONE, ACT_RELU, ACT_SIGMOID, ACT_TANH, Image, \
     decode_matrix, read_bias, widths  # noqa: E402
 
 import onnx  # noqa: E402
@@ -30,7 +30,7 @@ GRU_ORDER = (1, 0, 2)
 
 
 def dense_matrix(image, pointer, rows, width_in, width_total, kx, k, lanes, scales, gate_count):
-    columns, values = decode_matrix(image, pointer, 0, rows, kx, k, lanes, (width_in, width_total))
+    columns, values = decode_matrix(image, pointer, INT8, rows, kx, k, lanes, (width_in, width_total))
     weights = np.zeros((rows, width_total))
     for row in range(rows):
         gate = row % gate_count

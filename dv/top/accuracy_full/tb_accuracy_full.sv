@@ -1,5 +1,4 @@
-// Accuracy stacks at full size: two jobs per stack carry the state across a doorbell, bit-exact to the model,
-// and the final image goes to the onnxruntime comparison
+// Accuracy stacks at full size, bit-exact, with the final image kept for the onnxruntime check
 module tb_accuracy_full;
   `include "bnp_top_bench.svh"
 
