@@ -87,6 +87,11 @@ module bnp_axi_mem (
   longint error_read_beat = 0;
   longint error_write_burst = 0;
   logic [1:0] error_resp = SLVERR;
+  // Write responses of bursts that start inside the hold range wait while hold_writes is set.
+  // Responses of one ID stay in order, so a held burst also holds the later bursts of its ID.
+  bit hold_writes = 0;
+  addr_t hold_first = 0;
+  addr_t hold_last = 0;
 
   // Observations
   longint cycle = 0;
@@ -158,6 +163,10 @@ module bnp_axi_mem (
       end
     end
     return OKAY;
+  endfunction
+
+  function automatic bit response_held(addr_t addr);
+    return hold_writes && addr >= hold_first && addr <= hold_last;
   endfunction
 
   function automatic longint latency();
@@ -363,7 +372,10 @@ module bnp_axi_mem (
     bvalid <= 0;
     if (stall()) return;
     for (int index = 0; index < IDS; index++) begin
-      if (response_queue[index].size() != 0 && response_queue[index][0].ready_cycle <= cycle) candidates.push_back(index);
+      if (response_queue[index].size() != 0 && response_queue[index][0].ready_cycle <= cycle &&
+          !response_held(response_queue[index][0].addr)) begin
+        candidates.push_back(index);
+      end
     end
     if (candidates.size() == 0) return;
     id = candidates[$urandom_range(candidates.size() - 1)];
