@@ -7,6 +7,212 @@ module tb_isolation;
   localparam int FIRST = 6;
   localparam int SECOND = 11;
   localparam int RING = 16;
+  localparam longint SMALL_CHARGE = 512;
+
+  // Waits of the two other tenants. Neither readiness nor dispatch is seen at the ports, so we
+  // bound both from outside. A dispatch adds the step's charge to ARRAY_CYCLES, which a second
+  // process polls, so each dispatch lies between the issue of one read and the end of the next.
+  // A step (0, t) is ready only after every write of step (0, t - 1) has its B response, so the
+  // last B of output frame t - 1 is a lower bound on its readiness, and frame 0 is ready no
+  // earlier than the read of the job's layer descriptor. The k-th dispatch of a tenant cannot
+  // have waited from before the k-th of these bounds or before its previous dispatch.
+  //
+  // The operand loader takes steps in dispatch order, so the reads of x_t at frame starts give
+  // the exact order of the steps of tenants 6 and 11, which were never killed. Their steps are
+  // counted by that order and the offender's by overlapping poll windows. Every error of the
+  // method lengthens the wait.
+  //
+  // Start-time fair queueing lets a tenant with shorter steps run more than one of them while a
+  // backlogged tenant waits: tenant B is dispatched only while its start tag is at most the
+  // waiting tenant's, whose tag is at most one of its own steps ahead of the virtual time, so B
+  // runs at most 1 + c_X / c_B steps (one for a newcomer, whose tag is the virtual time).
+  typedef struct {
+    int tenant;
+    longint after;
+    longint by;
+    int order;
+  } dispatch_t;
+
+  typedef struct {
+    int id;
+    addr_t addr;
+    longint cycle;
+  } read_issue_t;
+
+  dispatch_t dispatches[$];
+  read_issue_t desc_reads[$];
+  read_issue_t operand_reads[$];
+  bit polling = 0;
+  longint step_charge[16];
+  int literal_exceeded = 0;
+
+  always @(posedge clk) begin
+    if (axi_rst_n && m_axi_arvalid && m_axi_arready && (m_axi_arid == 0 || m_axi_arid == 3)) begin
+      automatic read_issue_t entry;
+      entry.id = int'(m_axi_arid);
+      entry.addr = addr_t'(m_axi_araddr);
+      entry.cycle = cycle;
+      if (m_axi_arid == 0) desc_reads.push_back(entry);
+      else operand_reads.push_back(entry);
+    end
+  end
+
+  // Steps in a rise of ARRAY_CYCLES; the offender's small LSTM jobs charge less than the others
+  function automatic int steps_in(int tenant, longint rise);
+    if (tenant != OFFENDER) begin
+      check(rise % step_charge[tenant] == 0, $sformatf("tenant %0d charged %0d", tenant, rise));
+      return int'(rise / step_charge[tenant]);
+    end
+    check(rise % SMALL_CHARGE == 0, $sformatf("offender charged %0d", rise));
+    return int'(rise / step_charge[OFFENDER] + rise % step_charge[OFFENDER] / SMALL_CHARGE);
+  endfunction
+
+  task automatic poll_dispatches(int tenants[3]);
+    longint seen[3];
+    longint issued[3];
+    foreach (tenants[index]) begin
+      seen[index] = 0;
+      issued[index] = cycle;
+    end
+    while (polling) begin
+      foreach (tenants[index]) begin
+        logic [31:0] value;
+        logic [1:0] resp;
+        longint started = cycle;
+        lite.read(17'(tenant_reg(tenants[index], "ARRAY_CYCLES_LO")), value, resp);
+        if (resp != 0) continue;
+        if (longint'(value) != seen[index]) begin
+          automatic dispatch_t entry;
+          entry.tenant = tenants[index];
+          entry.after = issued[index];
+          entry.by = cycle;
+          entry.order = -1;
+          repeat (steps_in(tenants[index], longint'(value) - seen[index])) dispatches.push_back(entry);
+        end
+        seen[index] = longint'(value);
+        issued[index] = started;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Lower bounds on the readiness of every step of a tenant's jobs, in time order
+  function automatic void ready_bounds(int tenant, ref longint bounds[$]);
+    foreach (list.jobs[index]) begin
+      job_t job;
+      layer_t layer;
+      int width;
+      addr_t layer_desc;
+      longint found = -1;
+      bit fetching = 0;
+      if (list.jobs[index].tenant != tenant) continue;
+      job = model.read_job(list.jobs[index].desc);
+      layer = model.read_layer(job.model_ptr + 64);
+      width = model.output_width(layer);
+      layer_desc = job.model_ptr + 64;
+      foreach (desc_reads[read]) begin
+        if (desc_reads[read].addr == list.jobs[index].desc) fetching = 1;
+        if (fetching && desc_reads[read].addr <= layer_desc && desc_reads[read].addr + 128 > layer_desc) begin
+          found = desc_reads[read].cycle;
+          break;
+        end
+      end
+      check(found >= 0, $sformatf("no layer descriptor read seen for job %0h", list.jobs[index].job_id));
+      bounds.push_back(found);
+      for (int frame = 1; frame < job.frames; frame++) begin
+        addr_t first = job.output_ptr + addr_t'(64 * (frame - 1) * width);
+        addr_t last = first + addr_t'(64 * width);
+        longint latest = -1;
+        foreach (write_log[entry]) begin
+          if (write_log[entry].addr < last && write_log[entry].addr + addr_t'(64 * (write_log[entry].len + 1)) > first &&
+              write_log[entry].b_cycle > latest) begin
+            latest = write_log[entry].b_cycle;
+          end
+        end
+        check(latest >= 0, $sformatf("no write seen of frame %0d of job %0h", frame - 1, list.jobs[index].job_id));
+        bounds.push_back(latest);
+      end
+    end
+    bounds.sort();
+  endfunction
+
+  // Order of the steps of the two tenants from the x_t reads at their frame starts
+  function automatic bit frame_start(int tenant, addr_t addr);
+    job_t job;
+    layer_t layer;
+    longint stride;
+    int index = -1;
+    foreach (list.jobs[entry]) if (list.jobs[entry].tenant == tenant) index = entry;
+    job = model.read_job(list.jobs[index].desc);
+    layer = model.read_layer(job.model_ptr + 64);
+    stride = 64 * longint'(layer.width_in);
+    return addr >= job.input_ptr && addr < job.input_ptr + addr_t'(stride * job.frames) &&
+           (addr - job.input_ptr) % stride == 0;
+  endfunction
+
+  task automatic order_dispatches(int tenants[2]);
+    int order = 0;
+    int next[16];
+    foreach (tenants[index]) next[tenants[index]] = 0;
+    foreach (operand_reads[read]) begin
+      foreach (tenants[index]) begin
+        int tenant = tenants[index];
+        if (!frame_start(tenant, operand_reads[read].addr)) continue;
+        while (next[tenant] < dispatches.size() && dispatches[next[tenant]].tenant != tenant) next[tenant]++;
+        if (next[tenant] < dispatches.size()) begin
+          dispatches[next[tenant]].order = order;
+          next[tenant]++;
+        end
+        order++;
+      end
+    end
+    foreach (dispatches[index]) begin
+      if (dispatches[index].tenant == tenants[0] || dispatches[index].tenant == tenants[1]) begin
+        check(dispatches[index].order >= 0, $sformatf("dispatch of tenant %0d at %0d has no operand load",
+                                                      dispatches[index].tenant, dispatches[index].by));
+      end
+    end
+  endtask
+
+  // Steps of each other tenant dispatched while a tenant waited
+  task automatic check_waits(int tenant, int others[2]);
+    longint bounds[$];
+    dispatch_t own[$];
+    int worst[2] = '{0, 0};
+    longint longest = 0;
+    ready_bounds(tenant, bounds);
+    foreach (dispatches[index]) if (dispatches[index].tenant == tenant) own.push_back(dispatches[index]);
+    check(own.size() == bounds.size(), $sformatf("tenant %0d: %0d dispatches seen for %0d steps", tenant, own.size(),
+                                                 bounds.size()));
+    foreach (own[step]) begin
+      longint start;
+      if (step >= bounds.size()) break;
+      start = bounds[step];
+      if (step > 0 && own[step-1].after > start) start = own[step-1].after;
+      if (own[step].by - start > longest) longest = own[step].by - start;
+      foreach (others[other]) begin
+        int count = 0;
+        int allowed;
+        longint smallest = others[other] == OFFENDER ? SMALL_CHARGE : step_charge[others[other]];
+        foreach (dispatches[index]) begin
+          dispatch_t entry = dispatches[index];
+          if (entry.tenant != others[other] || entry.by <= start) continue;
+          if (entry.order >= 0) begin
+            if (entry.order < own[step].order && (step == 0 || entry.order > own[step-1].order)) count++;
+          end else if (entry.after < own[step].by) begin
+            count++;
+          end
+        end
+        allowed = 1 + int'(step_charge[tenant] / smallest);
+        if (count > worst[other]) worst[other] = count;
+        if (count > 1) literal_exceeded++;
+        check(count <= allowed, $sformatf("tenant %0d waited from %0d to %0d through %0d steps of tenant %0d, %0d allowed",
+                                          tenant, start, own[step].by, count, others[other], allowed));
+      end
+    end
+    $display("waits of tenant %0d: %0d steps, longest %0d cycles, at most %0d steps of tenant %0d and %0d of tenant %0d",
+             tenant, own.size(), longest, worst[0], others[0], worst[1], others[1]);
+  endtask
 
   initial begin
     logic [31:0] value;
@@ -37,6 +243,15 @@ module tb_isolation;
     others = (16'h1 << FIRST) | (16'h1 << SECOND);
     irq_mon.allowed = everyone;
     own.push_back(window_of(OFFENDER));
+    foreach (list.jobs[job_entry]) begin
+      job = model.read_job(list.jobs[job_entry].desc);
+      layer = model.read_layer(job.model_ptr + 64);
+      step_charge[list.jobs[job_entry].tenant] = model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
+    end
+    polling = 1;
+    fork
+      poll_dispatches('{FIRST, SECOND, OFFENDER});
+    join_none
 
     // The other two tenants run every job they have
     others_jobs = 0;
@@ -163,6 +378,12 @@ module tb_isolation;
       $display("offender job %0h: status %0d field %0h layer %0d frame %0d", got.job_id, got.status, got.field,
                got.layer, got.frame);
     end
+    polling = 0;
+    wait_cycles(200);
+    order_dispatches('{FIRST, SECOND});
+    check_waits(FIRST, '{SECOND, OFFENDER});
+    check_waits(SECOND, '{FIRST, OFFENDER});
+    $display("waits with more than one step of another tenant: %0d", literal_exceeded);
     tail[OFFENDER] = 0;
     check_outcome(others);
     finish("isolation");
