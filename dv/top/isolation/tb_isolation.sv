@@ -23,9 +23,10 @@ module tb_isolation;
   // method lengthens the wait.
   //
   // Start-time fair queueing lets a tenant with shorter steps run more than one of them while a
-  // backlogged tenant waits: tenant B is dispatched only while its start tag is at most the
-  // waiting tenant's, whose tag is at most one of its own steps ahead of the virtual time, so B
-  // runs at most 1 + c_X / c_B steps (one for a newcomer, whose tag is the virtual time).
+  // backlogged tenant waits. With equal weights, as here, while tenant X with steps of c_X array
+  // cycles waits, another tenant B is dispatched only while its start tag is at most X's, and
+  // X's tag is at most one step of X ahead of the virtual time, so B runs at most 1 + c_X / c_B
+  // steps of c_B cycles. For a newcomer, whose tag is the virtual time, that is one step.
   typedef struct {
     int tenant;
     longint after;
