@@ -88,7 +88,9 @@ directed test yet, it says so.
      - Weight 0 means no work. Fair queueing (DR-14) has no deficits to wrap, and
        tags are compared by difference.
      - ``sched`` unit test (a weight-0 tenant is never dispatched, weights reset between
-       phases); no directed case of a weight set to zero in mid-run yet
+       phases); top-level ``corner`` (weight set to zero while the tenant holds a ready step:
+       it is not dispatched again, the other tenant runs at least as fast, and once the weight
+       is back it waits for at most one step of the other). Tag wrap is not reached in simulation
    * - DR-09
      - With the block reset alone in mid-traffic, late R beats on a reused ID are
        taken as a new step's weights, and late B responses underflow the outstanding

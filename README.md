@@ -72,6 +72,21 @@ bound checkers used in simulation. Test data comes from the compressor in
 `dv/compress`, which prunes, quantizes and packs weights and also holds a second,
 independent integer model of the arithmetic.
 
+The top-level tests in `dv/top` run the whole block against the transaction-level
+reference model in `dv/tb`. `ref_step`, `bandwidth`, `block_reset`, `multi_layer`, `gru`,
+`int4` and `two_tenants` run at full size, the others at the pnr size.
+
+| test | what it runs |
+|---|---|
+| `ref_step`, `bandwidth` | the reference projected-LSTM step, alone and back to back |
+| `multi_layer`, `gru`, `int4`, `random_jobs` | layer types, formats and shapes, bit-exact |
+| `two_tenants`, `fairness`, `bucket_limit` | tenants sharing the array, fair shares, newcomer wait, token buckets |
+| `isolation` | one tenant's faults and reset beside two others, which stay bit-exact, with their waits measured |
+| `slverr_ordering`, `cpl_ring_full`, `tenant_ctrl`, `block_reset` | bus errors, a full completion ring, drain, abort and reset of a tenant, block reset |
+| `doorbell_regs` | register map, doorbell and consumer checks, interrupts and counters |
+| `corner` | a window ending on a burst's last byte, SLVERR in the middle of a weight row, state carried across doorbells, cell-state saturation at both rails, a weight set to zero in mid-run |
+| `reset_writes` | a tenant reset while the tenant's write responses are held |
+
 ## Measured results
 
 | figure | result | target | measured by |
@@ -80,6 +95,7 @@ independent integer model of the arithmetic.
 | back-to-back reference steps | 75,063 cycles per step, 1,335 array stall cycles per step | none stated | `make test-bandwidth` |
 | fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
 | newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
+| waits of two tenants beside a faulting one, steps of each other tenant in one wait | 2 of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
 | activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
