@@ -410,12 +410,23 @@ package bnp_ref_pkg;
       return 64 * ((longint'(rows) + 7) / 8);
     endfunction
 
+    // The firewall checks each burst, and no burst crosses a 4 KB boundary, so a span passes when
+    // every 4 KB piece of it lies in one window. A window edge inside a piece leaves the outcome to
+    // the burst split, which the model takes as a denial.
     function automatic bit span_denied(addr_t first, longint bytes);
+      addr_t stop = first + addr_t'(bytes);
       if (windows.size() == 0) return 0;
-      foreach (windows[index]) begin
-        if (first >= windows[index].first && first + addr_t'(bytes) <= windows[index].last) return 0;
+      for (addr_t piece = first; piece < stop;) begin
+        addr_t piece_end = ((piece >> 12) + 1) << 12;
+        bit covered = 0;
+        if (piece_end > stop) piece_end = stop;
+        foreach (windows[index]) begin
+          if (piece >= windows[index].first && piece_end <= windows[index].last) covered = 1;
+        end
+        if (!covered) return 1;
+        piece = piece_end;
       end
-      return 1;
+      return 0;
     endfunction
 
     function automatic bit span_failed(addr_t first, longint bytes);
