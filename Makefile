@@ -8,7 +8,7 @@ YOSYS ?= yosys
 
 RTL_FILES := $(shell cat rtl/full.f)
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS := $(sort $(notdir $(wildcard dv/top/*)))
+TOP_TESTS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/top/*/))))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 .PHONY: all lint test elab clean $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
@@ -26,7 +26,8 @@ lint:
 test:
 	@dv/run_tests $(BUILD) $(UNIT_TESTS:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%)
 
-test-%:
+# A static pattern rule, because make does not search pattern rules for phony targets
+$(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS)): test-%:
 	@dv/run_tests $(BUILD) $(wildcard dv/unit/$* dv/top/$*)
 
 # Whole-design elaboration in Yosys, failing on latches, loops and bad drivers
@@ -61,8 +62,7 @@ pnr:
 mutants:
 	@dv/mutants/run -j $(JOBS)
 
-# Accuracy against onnxruntime, and the full-size runs that are too long for make test. The
-# test-NAME targets are listed explicitly because make skips pattern rules for phony targets.
+# Accuracy against onnxruntime, and the full-size runs that are too long for make test
 LONG_TESTS := accuracy_full formats_full largest_matrix
 TOP_TESTS := $(filter-out $(LONG_TESTS),$(TOP_TESTS))
 
@@ -78,6 +78,3 @@ accuracy accuracy-full:
 largest-matrix:
 	@dv/run_tests $(BUILD) dv/top/largest_matrix; status=$$?; \
 	  grep -h "largest_matrix:" $(BUILD)/largest_matrix/sim.log 2>/dev/null; exit $$status
-
-test-formats test-formats_full test-accuracy test-accuracy_full test-largest_matrix:
-	@dv/run_tests $(BUILD) dv/top/$(@:test-%=%)

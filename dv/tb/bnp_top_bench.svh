@@ -1,4 +1,4 @@
-// Top-level bench body, included inside each tb_<name> module
+// Top-level bench, included once in tb_top
 
 import bnp_tb_pkg::*;
 import bnp_ref_pkg::*;

@@ -1,6 +1,5 @@
 // Directed format and shape cases, one job each, run in turn with a block reset between them.
-// Included inside a tb module that sets TEST_NAME.
-`include "bnp_top_bench.svh"
+// Included inside a test scope that sets TEST_NAME.
 
 string names[$];
 bit timed[string];
@@ -75,7 +74,7 @@ task automatic run_one(string name);
   end
 endtask
 
-initial begin
+task automatic run_formats();
   watchdog_limit = 60_000_000;
   settings_from_plusargs();
   read_names("formats.list");
@@ -84,4 +83,4 @@ initial begin
   if (failed.size() != 0) $fatal(1, "failed cases: %p", failed);
   $display("PASS %s", TEST_NAME);
   $finish;
-end
+endtask

@@ -1,12 +1,10 @@
 // Back-to-back reference steps, their cycles over the array budget and the state write burst lengths
-module tb_bandwidth;
-  `include "bnp_top_bench.svh"
-
+if (1) begin : bandwidth
   localparam longint STEP_CYCLES = 73_728;
   localparam int STATE_WRITE_ID = 5;
   localparam int WEIGHT_ID = 1;
 
-  initial begin
+  task automatic test_bandwidth();
     longint start;
     longint total;
     longint short_bursts = 0;
@@ -40,5 +38,5 @@ module tb_bandwidth;
     run_reference(0);
     check_results();
     finish("bandwidth");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,5 @@
 // Drain, abort and reset of tenants beside one that runs throughout, pnr build
-module tb_tenant_ctrl;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : tenant_ctrl
   localparam int KEEPER = 0;
   localparam int DRAINED_TENANT = 5;
   localparam int ABORTED_TENANT = 10;
@@ -27,7 +24,7 @@ module tb_tenant_ctrl;
     end
   endtask
 
-  initial begin
+  task automatic test_tenant_ctrl();
     logic [31:0] value;
     logic [31:0] head_at_drain;
     logic [31:0] head_drained;
@@ -177,5 +174,5 @@ module tb_tenant_ctrl;
     check_counter(RESET_TENANT, "ERRORS_LO", 0);
     check_counter(RESET_TENANT, "DENIALS_LO", 0);
     finish("tenant_ctrl");
-  end
-endmodule
+  endtask
+end

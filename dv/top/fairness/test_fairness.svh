@@ -1,9 +1,6 @@
 // Array shares of weighted backlogged tenants, a newcomer's wait and rejoining tenants, pnr build.
 // Every step charges 96 rows x 22 groups = 2,112 array cycles.
-module tb_fairness;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : fairness
   localparam longint STEP = 2112;
   localparam longint WARMUP = 100_000;
   localparam longint MEASURE = 1_000_000;
@@ -82,7 +79,7 @@ module tb_fairness;
     end
   endtask
 
-  initial begin
+  task automatic test_fairness();
     logic [31:0] value;
     logic [15:0] mask;
     longint start;
@@ -180,5 +177,5 @@ module tb_fairness;
     check(lite.protocol_errors == 0, "AXI4-Lite protocol errors");
     check(irq_mon.errors == 0, "interrupt errors");
     finish("fairness");
-  end
-endmodule
+  endtask
+end

@@ -1,7 +1,5 @@
 // Tenant reset with its write responses held, beside a tenant that runs throughout, pnr build
-module tb_reset_writes;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
+if (1) begin : reset_writes
   `include "bnp_corner_bench.svh"
 
   // Tenant reset while its write responses are held
@@ -94,11 +92,11 @@ module tb_reset_writes;
   endtask
 
 
-  initial begin
+  task automatic test_reset_writes();
     watchdog_limit = 2_000_000;
     settings_from_plusargs();
     load_case("corner");
     reset_writes();
     finish("reset_writes");
-  end
-endmodule
+  endtask
+end

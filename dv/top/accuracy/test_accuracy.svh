@@ -1,8 +1,6 @@
 // Accuracy stacks at the pnr size, bit-exact, with the final image kept for the onnxruntime check
-module tb_accuracy;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : accuracy
+  task automatic test_accuracy();
     watchdog_limit = 40_000_000;
     settings_from_plusargs();
     load_case("accuracy");
@@ -14,5 +12,5 @@ module tb_accuracy;
     run_case(20_000_000);
     mem.image.save("accuracy_final.mem");
     finish("accuracy");
-  end
-endmodule
+  endtask
+end

@@ -1,7 +1,5 @@
 // Corner cases of the requirements, one part after another with a block reset between, pnr build
-module tb_corner;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
+if (1) begin : corner
   `include "bnp_corner_bench.svh"
 
   // A window that ends on the last byte of a burst
@@ -322,7 +320,7 @@ module tb_corner;
     end_case();
   endtask
 
-  initial begin
+  task automatic test_corner();
     watchdog_limit = 6_000_000;
     settings_from_plusargs();
     load_case("corner");
@@ -337,5 +335,5 @@ module tb_corner;
       $display("failed cases:%s", names);
     end
     finish("corner");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,6 @@
 // Random jobs on two tenants at the pnr size
-module tb_random_jobs;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : random_jobs
+  task automatic test_random_jobs();
     watchdog_limit = 20_000_000;
     settings_from_plusargs();
     load_case("random_jobs");
@@ -13,5 +11,5 @@ module tb_random_jobs;
     check_identity();
     run_case(15_000_000);
     finish("random_jobs");
-  end
-endmodule
+  endtask
+end

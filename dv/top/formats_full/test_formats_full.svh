@@ -1,5 +1,9 @@
 // Directed format and shape cases at full size
-module tb_formats_full;
+if (1) begin : formats_full
   localparam string TEST_NAME = "formats_full";
   `include "formats_body.svh"
-endmodule
+
+  task automatic test_formats_full();
+    run_formats();
+  endtask
+end

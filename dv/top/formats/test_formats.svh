@@ -1,5 +1,9 @@
 // Directed format and shape cases at the pnr size
-module tb_formats;
+if (1) begin : formats
   localparam string TEST_NAME = "formats";
   `include "formats_body.svh"
-endmodule
+
+  task automatic test_formats();
+    run_formats();
+  endtask
+end

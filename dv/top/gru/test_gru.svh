@@ -1,8 +1,6 @@
 // Two GRU layers, INT8 then INT4, with part of the batch reset
-module tb_gru;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : gru
+  task automatic test_gru();
     watchdog_limit = 3_000_000;
     settings_from_plusargs();
     load_case("gru");
@@ -13,5 +11,5 @@ module tb_gru;
     check_identity();
     run_case(1_500_000);
     finish("gru");
-  end
-endmodule
+  endtask
+end

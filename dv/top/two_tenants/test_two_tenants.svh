@@ -1,7 +1,5 @@
 // Two tenants with projected jobs in flight at once
-module tb_two_tenants;
-  `include "bnp_top_bench.svh"
-
+if (1) begin : two_tenants
   longint first_read[16];
   longint last_read[16];
 
@@ -19,7 +17,7 @@ module tb_two_tenants;
     end
   end
 
-  initial begin
+  task automatic test_two_tenants();
     int a;
     int b;
     foreach (first_read[tenant]) begin
@@ -43,5 +41,5 @@ module tb_two_tenants;
           $sformatf("tenant reads did not overlap (%0d..%0d, %0d..%0d)", first_read[a], last_read[a],
                     first_read[b], last_read[b]));
     finish("two_tenants");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,5 @@
 // SLVERR on weights with the failing job's writes still open, and a mid-row kill, pnr build
-module tb_slverr_ordering;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : slverr_ordering
   localparam int SUBJECT = 2;
   localparam int NEIGHBOUR = 7;
   localparam int FAIL_FROM_ROW = 400;
@@ -25,7 +22,7 @@ module tb_slverr_ordering;
     return -1;
   endfunction
 
-  initial begin
+  task automatic test_slverr_ordering();
     logic [15:0] both;
     range_t failing[$];
     range_t spans[$];
@@ -128,5 +125,5 @@ module tb_slverr_ordering;
     check_counter(SUBJECT, "JOBS_LO", 3);
     check_outcome(16'h1 << NEIGHBOUR);
     finish("slverr_ordering");
-  end
-endmodule
+  endtask
+end

@@ -1,10 +1,8 @@
 // Reference projected-LSTM step at full size, bit-exact and timed from doorbell to interrupt
-module tb_ref_step;
-  `include "bnp_top_bench.svh"
-
+if (1) begin : ref_step
   localparam longint LIMIT = 80_000;
 
-  initial begin
+  task automatic test_ref_step();
     longint doorbell;
     longint cycles;
     watchdog_limit = 3_000_000;
@@ -29,5 +27,5 @@ module tb_ref_step;
     check(model.charge == 73_728, $sformatf("case charges %0d array cycles, not one reference step", model.charge));
     check_results();
     finish("ref_step");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,6 @@
 // Four mixed layers over eight frames, then a second job on the group with a reset and an idle stream
-module tb_multi_layer;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : multi_layer
+  task automatic test_multi_layer();
     watchdog_limit = 4_000_000;
     settings_from_plusargs();
     load_case("multi_layer");
@@ -13,5 +11,5 @@ module tb_multi_layer;
     check_identity();
     run_case(1_500_000);
     finish("multi_layer");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,6 @@
 // INT4 projected LSTM with INT4 FC layers (ReLU and sigmoid)
-module tb_int4;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : int4
+  task automatic test_int4();
     watchdog_limit = 3_000_000;
     settings_from_plusargs();
     load_case("int4");
@@ -13,5 +11,5 @@ module tb_int4;
     check_identity();
     run_case(1_500_000);
     finish("int4");
-  end
-endmodule
+  endtask
+end

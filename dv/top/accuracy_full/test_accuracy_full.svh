@@ -1,8 +1,6 @@
 // Accuracy stacks at full size, bit-exact, with the final image kept for the onnxruntime check
-module tb_accuracy_full;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : accuracy_full
+  task automatic test_accuracy_full();
     watchdog_limit = 200_000_000;
     settings_from_plusargs();
     load_case("accuracy");
@@ -14,5 +12,5 @@ module tb_accuracy_full;
     run_case(100_000_000);
     mem.image.save("accuracy_final.mem");
     finish("accuracy_full");
-  end
-endmodule
+  endtask
+end

@@ -1,8 +1,5 @@
 // Completion ring left full by its reader while another tenant runs, pnr build
-module tb_cpl_ring_full;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : cpl_ring_full
   localparam int STALLED = 4;
   localparam int RUNNER = 9;
   localparam int RING = 4;
@@ -15,7 +12,7 @@ module tb_cpl_ring_full;
     return count;
   endfunction
 
-  initial begin
+  task automatic test_cpl_ring_full();
     logic [31:0] value;
     logic [15:0] both;
     int info;
@@ -70,5 +67,5 @@ module tb_cpl_ring_full;
                                                              completions_of(STALLED), STALLED_JOBS));
     check_outcome(both);
     finish("cpl_ring_full");
-  end
-endmodule
+  endtask
+end

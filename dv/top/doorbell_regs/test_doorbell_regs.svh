@@ -1,8 +1,5 @@
 // Register map, doorbell and consumer checks, interrupts and counters, pnr build
-module tb_doorbell_regs;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : doorbell_regs
   localparam int TENANT = 1;
   localparam int RING = 4;
 
@@ -197,7 +194,7 @@ module tb_doorbell_regs;
     end while (value != 32'(want));
   endtask
 
-  initial begin
+  task automatic test_doorbell_regs();
     logic [31:0] value;
     logic [31:0] high;
     logic [1:0] resp;
@@ -343,5 +340,5 @@ module tb_doorbell_regs;
     tail[TENANT] = 2;
     check_outcome('0);
     finish("doorbell_regs");
-  end
-endmodule
+  endtask
+end

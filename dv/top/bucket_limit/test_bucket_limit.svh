@@ -1,9 +1,6 @@
 // A rate-limited heavy tenant beside two weighted ones, pnr build.
 // Every step charges 96 rows x 22 groups = 2,112 array cycles.
-module tb_bucket_limit;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : bucket_limit
   localparam int LIMITED = 1;
   localparam int HEAVIER = 2;
   localparam int LIGHTER = 3;
@@ -32,7 +29,7 @@ module tb_bucket_limit;
     bytes = longint'(reads + writes);
   endtask
 
-  initial begin
+  task automatic test_bucket_limit();
     longint unsigned cycles_start[16];
     longint unsigned cycles_stop[16];
     longint bytes_start;
@@ -97,5 +94,5 @@ module tb_bucket_limit;
     check(lite.protocol_errors == 0, "AXI4-Lite protocol errors");
     check(irq_mon.errors == 0, "interrupt errors");
     finish("bucket_limit");
-  end
-endmodule
+  endtask
+end

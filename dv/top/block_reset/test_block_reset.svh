@@ -1,10 +1,8 @@
 // Block reset in mid-traffic with the memory kept, then a new job
-module tb_block_reset;
-  `include "bnp_top_bench.svh"
-
+if (1) begin : block_reset
   localparam int HOLD = 12;
 
-  initial begin
+  task automatic test_block_reset();
     logic [31:0] value;
     logic [1:0] resp;
     longint waited = 0;
@@ -64,5 +62,5 @@ module tb_block_reset;
     run_reference(1);
     check_results();
     finish("block_reset");
-  end
-endmodule
+  endtask
+end

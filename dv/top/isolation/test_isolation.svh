@@ -1,8 +1,5 @@
 // One tenant draws every fault and a reset while two others run, pnr build
-module tb_isolation;
-  `include "bnp_top_bench.svh"
-  `include "bnp_top_tasks.svh"
-
+if (1) begin : isolation
   localparam int OFFENDER = 3;
   localparam int FIRST = 6;
   localparam int SECOND = 11;
@@ -215,7 +212,7 @@ module tb_isolation;
              tenant, own.size(), longest, worst[0], others[0], worst[1], others[1]);
   endtask
 
-  initial begin
+  task automatic test_isolation();
     logic [31:0] value;
     logic [15:0] everyone;
     logic [15:0] others;
@@ -388,5 +385,5 @@ module tb_isolation;
     tail[OFFENDER] = 0;
     check_outcome(others);
     finish("isolation");
-  end
-endmodule
+  endtask
+end

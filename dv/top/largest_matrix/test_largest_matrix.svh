@@ -1,8 +1,6 @@
 // Dense projected LSTM with a gate matrix of 4,096 rows by 1,024 columns, one frame of 64 streams
-module tb_largest_matrix;
-  `include "bnp_top_bench.svh"
-
-  initial begin
+if (1) begin : largest_matrix
+  task automatic test_largest_matrix();
     longint doorbell;
     watchdog_limit = 20_000_000;
     settings_from_plusargs();
@@ -23,5 +21,5 @@ module tb_largest_matrix;
              irq_mon.last_rise[0] - doorbell, model.charge);
     check_results();
     finish("largest_matrix");
-  end
-endmodule
+  endtask
+end

@@ -1,0 +1,89 @@
+// Top-level bench with every test body; +test=<name> picks the one to run
+module tb_top;
+  `include "bnp_top_bench.svh"
+  `include "bnp_top_tasks.svh"
+
+  // Test bodies
+  `include "accuracy/test_accuracy.svh"
+  `include "accuracy_full/test_accuracy_full.svh"
+  `include "bandwidth/test_bandwidth.svh"
+  `include "block_reset/test_block_reset.svh"
+  `include "bucket_limit/test_bucket_limit.svh"
+  `include "corner/test_corner.svh"
+  `include "cpl_ring_full/test_cpl_ring_full.svh"
+  `include "doorbell_regs/test_doorbell_regs.svh"
+  `include "fairness/test_fairness.svh"
+  `include "formats/test_formats.svh"
+  `include "formats_full/test_formats_full.svh"
+  `include "gru/test_gru.svh"
+  `include "int4/test_int4.svh"
+  `include "isolation/test_isolation.svh"
+  `include "largest_matrix/test_largest_matrix.svh"
+  `include "multi_layer/test_multi_layer.svh"
+  `include "random_jobs/test_random_jobs.svh"
+  `include "ref_step/test_ref_step.svh"
+  `include "reset_writes/test_reset_writes.svh"
+  `include "slverr_ordering/test_slverr_ordering.svh"
+  `include "tenant_ctrl/test_tenant_ctrl.svh"
+  `include "two_tenants/test_two_tenants.svh"
+
+  function automatic bit chosen(string name);
+    string test = "";
+    void'($value$plusargs("test=%s", test));
+    return test == name;
+  endfunction
+
+  initial begin
+    string test = "";
+    if (!$value$plusargs("test=%s", test)) $fatal(1, "no +test=<name> given");
+    if (!(test inside {
+        "accuracy",
+        "accuracy_full",
+        "bandwidth",
+        "block_reset",
+        "bucket_limit",
+        "corner",
+        "cpl_ring_full",
+        "doorbell_regs",
+        "fairness",
+        "formats",
+        "formats_full",
+        "gru",
+        "int4",
+        "isolation",
+        "largest_matrix",
+        "multi_layer",
+        "random_jobs",
+        "ref_step",
+        "reset_writes",
+        "slverr_ordering",
+        "tenant_ctrl",
+        "two_tenants"
+        })) $fatal(1, "no test named %s", test);
+  end
+
+  // Each test runs in a process of its own. Tasks are inlined into their caller, and one
+  // process calling every body becomes a single C++ function too large for gcc.
+  initial if (chosen("accuracy")) accuracy.test_accuracy();
+  initial if (chosen("accuracy_full")) accuracy_full.test_accuracy_full();
+  initial if (chosen("bandwidth")) bandwidth.test_bandwidth();
+  initial if (chosen("block_reset")) block_reset.test_block_reset();
+  initial if (chosen("bucket_limit")) bucket_limit.test_bucket_limit();
+  initial if (chosen("corner")) corner.test_corner();
+  initial if (chosen("cpl_ring_full")) cpl_ring_full.test_cpl_ring_full();
+  initial if (chosen("doorbell_regs")) doorbell_regs.test_doorbell_regs();
+  initial if (chosen("fairness")) fairness.test_fairness();
+  initial if (chosen("formats")) formats.test_formats();
+  initial if (chosen("formats_full")) formats_full.test_formats_full();
+  initial if (chosen("gru")) gru.test_gru();
+  initial if (chosen("int4")) int4.test_int4();
+  initial if (chosen("isolation")) isolation.test_isolation();
+  initial if (chosen("largest_matrix")) largest_matrix.test_largest_matrix();
+  initial if (chosen("multi_layer")) multi_layer.test_multi_layer();
+  initial if (chosen("random_jobs")) random_jobs.test_random_jobs();
+  initial if (chosen("ref_step")) ref_step.test_ref_step();
+  initial if (chosen("reset_writes")) reset_writes.test_reset_writes();
+  initial if (chosen("slverr_ordering")) slverr_ordering.test_slverr_ordering();
+  initial if (chosen("tenant_ctrl")) tenant_ctrl.test_tenant_ctrl();
+  initial if (chosen("two_tenants")) two_tenants.test_two_tenants();
+endmodule

@@ -117,6 +117,19 @@ The top-level tests in `dv/top` run the whole block against the transaction-leve
 reference model in `dv/tb`. `ref_step`, `bandwidth`, `block_reset`, `multi_layer`, `gru`,
 `int4` and `two_tenants` run at full size, the others at the pnr size.
 
+Every top-level test of one size runs on the same Verilator build of `dv/tb/tb_top.sv`,
+which contains the bench once and every test body, and runs the one named by
+`+test=NAME`. The body is a task `test_NAME` in `dv/top/NAME/test_NAME.svh`, inside a
+named block that keeps the test's own parameters, helpers and monitors apart from the
+others'. A test is at the pnr size when its `flags` file holds `+define+BNP_PNR` and at
+full size when it has none. `dv/run_tests` first builds each size that the requested
+tests need (`dv/tb/build_top`, into `top_pnr` and `top_full` under the build folder),
+then runs every test in its own directory with its own `prepare`, `plusargs` and `check`,
+so results and known issues stay per test. When a shared build fails, every test of that
+size fails with status `build`. Unit tests in `dv/unit` keep a build each. `TEST_JOBS`
+sets how many tests run at once and `TEST_CORES` the cores that builds may use (at most
+`nproc`).
+
 | test | what it runs |
 |---|---|
 | `ref_step`, `bandwidth` | the reference projected-LSTM step, alone and back to back |
