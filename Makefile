@@ -60,3 +60,19 @@ pnr:
 .PHONY: mutants
 mutants:
 	@dv/mutants/run -j $(JOBS)
+
+# Random regression outside CI: REGRESS_SEEDS pnr seeds and REGRESS_FULL_SEEDS full-size
+# seeds from REGRESS_FIRST, REGRESS_JOBS simulations at a time
+REGRESS_SEEDS ?= 50
+REGRESS_FULL_SEEDS ?= 3
+REGRESS_FIRST ?= 1
+REGRESS_JOBS ?= 2
+
+.PHONY: regress
+regress:
+	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
+
+# Named test directories get explicit rules, because make does not search pattern rules for
+# phony targets
+$(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS)): test-%:
+	@dv/run_tests $(BUILD) $(wildcard dv/unit/$* dv/top/$*)
