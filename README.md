@@ -63,6 +63,8 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8); waivers in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | every unit test (`dv/unit`, full and pnr size) and top-level test (`dv/top`), closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
+| `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
+| `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
@@ -71,6 +73,23 @@ make lint test elab mutants
 bound checkers used in simulation. Test data comes from the compressor in
 `dv/compress`, which prunes, quantizes and packs weights and also holds a second,
 independent integer model of the arithmetic.
+
+The random test draws everything from its seed when it runs: one to four tenants with
+different weights, models of one to three layers of every type in INT8 or INT4 with K
+from `LANES` to dense, 1 to 64 frames, random active and reset masks, state carried
+between jobs of one stream group, and the memory's latency and back-pressure. In half
+the seeds with more than one tenant, one tenant also gets jobs with an invalid
+descriptor field, a weight row fault or SLVERR on one beat of its weights or biases.
+The other tenants must stay bit-exact, and each failed job must end with the status,
+field, layer and frame that both the reference model and the compressor predict. The
+seed is printed in the log (`case random_pnr_N`), and a failing seed is rerun alone
+with `make test-random_jobs SEED=N`.
+
+The reset tests run at the pnr size. `block_reset` asserts `rst_n` alone and then both
+resets together in mid-traffic, and `memory_reset` asserts `axi_rst_n` alone. Each
+checks at every edge that no port whose logic is in reset takes or offers a transfer,
+and that the first access after release (a register read, or the first read request of
+a job posted during the reset) goes out at once.
 
 ## Measured results
 
