@@ -1,0 +1,130 @@
+// Memory-side reset alone in mid-traffic, with a job posted during it, pnr build
+module tb_memory_reset;
+  `include "bnp_top_bench.svh"
+  `include "bnp_top_tasks.svh"
+
+  localparam int HOLD = 4_000;
+  localparam int ANSWER_CYCLES = 2_048;
+  localparam int LATE = 12;
+  localparam logic [31:0] QUANTUM_WRITTEN = 32'd5_000;
+
+  // Master ports at every edge where axi_rst_n is sampled low, and the first edges after release
+  logic previous_axi_rst_n = 0;
+  bit armed = 0;
+  longint release_edge = -1;
+  longint master_faults = 0;
+  logic [4:0] after_release[2];
+  int running[2] = '{4, 9};
+
+  always @(posedge clk) begin
+    previous_axi_rst_n <= axi_rst_n;
+    if (armed && !axi_rst_n && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready)) begin
+      master_faults++;
+      if (master_faults <= 5) check(0, $sformatf("AXI4 valid or ready high at cycle %0d with axi_rst_n low", cycle));
+    end
+    if (armed && axi_rst_n && !previous_axi_rst_n) release_edge = cycle;
+    if (armed && release_edge >= 0 && cycle - release_edge < 2) begin
+      after_release[cycle-release_edge] = {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready};
+    end
+  end
+
+  initial begin
+    logic [31:0] value;
+    logic [1:0] resp;
+    bit had_traffic[16];
+    logic [15:0] everyone = '0;
+    logic [15:0] clean = '0;
+    longint start;
+    longint first_edge;
+    watchdog_limit = 3_000_000;
+    settings_from_plusargs();
+    load_case("memory_reset");
+    mem.latency_min = 1;
+    mem.latency_max = 300;
+    mem.backpressure_pct = 30;
+    reset_block();
+    armed = 1;
+    check_identity();
+    foreach (list.tenants[index]) begin
+      setup_tenant(list.tenants[index]);
+      everyone[list.tenants[index].tenant] = 1;
+    end
+    irq_mon.allowed = everyone;
+
+    // Two long jobs, reset once both have bursts on the bus and no record is being written
+    foreach (running[index]) ring_doorbell(running[index], 1);
+    start = cycle;
+    while (!(bursts_open(running[0]) > 0 && bursts_open(running[1]) > 0 && mem.writes_outstanding > 0 &&
+             writes_waiting[COMPLETION_ID].size() == 0 && cycle - start > 20_000)) begin
+      @(negedge clk);
+      if (cycle - start > 1_000_000) $fatal(1, "never saw both tenants with bursts in flight");
+    end
+    foreach (running[index]) begin
+      had_traffic[running[index]] = bursts_open(running[index]) > 0;
+      $display("tenant %0d: %0d reads and %0d writes in flight at the reset", running[index], reads_open[running[index]],
+               writes_open[running[index]]);
+    end
+    axi_rst_n = 0;
+    first_edge = cycle + 1;
+
+    // Registers work throughout, and a doorbell after the answer window waits for release
+    lite.read(17'(regs("ID")), value, resp);
+    check(resp == 0 && value == regs("ID_VALUE"), $sformatf("ID during the memory-side reset: %h, response %0d", value,
+                                                             resp));
+    lite.write(17'(regs("QUANTUM")), QUANTUM_WRITTEN, resp);
+    check(resp == 0, $sformatf("QUANTUM write during the memory-side reset answered %0d", resp));
+    lite.reg_read(regs("QUANTUM"), value);
+    check(value == QUANTUM_WRITTEN, $sformatf("QUANTUM reads %0d during the memory-side reset", value));
+    wait_cycles(ANSWER_CYCLES + 200);
+    ring_doorbell(12, 1);
+    while (cycle < first_edge + HOLD) @(negedge clk);
+    axi_rst_n = 1;
+    wait_cycles(LATE);
+
+    // Waiting requests go out in the first cycle after release
+    $display("ports at the release edge %b and one edge later %b (arvalid, awvalid, wvalid, rready, bready)",
+             after_release[0], after_release[1]);
+    check(after_release[0][1:0] == 2'b11, "RREADY or BREADY low at the release edge");
+    check(after_release[1][4] == 1'b1, "no read presented in the first cycle after release");
+    check(after_release[1][3] == 1'b1, "no completion record presented in the first cycle after release");
+
+    // Every job ends; those with bursts in flight at the reset end with a bus error
+    wait_records(3, everyone, 2_000_000);
+    expect_plain(job_index(12, 0));
+    clean[12] = 1;
+    foreach (running[index]) begin
+      automatic int tenant = running[index];
+      automatic int entry = job_index(tenant, 0);
+      automatic int unsigned job_id = job_id_of(entry);
+      automatic cpl_t got = got_records[job_id];
+      automatic cpl_t want;
+      automatic job_t job = model.read_job(list.jobs[entry].desc);
+      automatic int layers = int'(expected_image.read_le(job.model_ptr + 8, 1));
+      if (got.status == ST_OK && !had_traffic[tenant]) begin
+        expect_plain(entry);
+        clean[tenant] = 1;
+        continue;
+      end
+      want.job_id = job_id;
+      want.status = ST_BUS;
+      want.field = 0;
+      check(got.layer < layers && got.frame < job.frames,
+            $sformatf("job %0h failed at layer %0d frame %0d, outside the job", job_id, got.layer, got.frame));
+      want.layer = got.layer;
+      want.frame = got.frame;
+      want_records[job_id] = want;
+      want_jobs[tenant]++;
+      forget_job(entry);
+      $display("tenant %0d: job %0h ended %0d/%0h at layer %0d frame %0d", tenant, job_id, got.status, got.field,
+               got.layer, got.frame);
+      read_tenant(tenant, "ERR_STATUS", value);
+      check(value == regs("ERR_JOB_ERROR"), $sformatf("ERR_STATUS of tenant %0d reads %h", tenant, value));
+      check_counter(tenant, "ERRORS_LO", 1);
+      check_counter(tenant, "JOBS_LO", 1);
+      check_counter(tenant, "DENIALS_LO", 0);
+      check(irq_mon.rises[tenant] > 0, $sformatf("no interrupt of tenant %0d", tenant));
+    end
+    check_outcome(clean);
+    finish("memory_reset");
+  end
+endmodule
