@@ -138,7 +138,7 @@ module tb_random_jobs;
     int errors_at_start = errors;
     logic [15:0] tenants = '0;
     logic [15:0] clean;
-    int batch = 0;
+    int last_batch = 0;
     longint start = cycle;
 
     clear_case();
@@ -160,14 +160,15 @@ module tb_random_jobs;
     $display("case %s: %0d jobs on tenants %h, faulty tenant %0d, latency 1 to %0d, back-pressure %0d%%", name,
              list.jobs.size(), tenants, faulty, mem.latency_max, mem.backpressure_pct);
 
-    forever begin
+    // A seed may leave a batch empty
+    foreach (list.jobs[index]) if (list.jobs[index].batch > last_batch) last_batch = list.jobs[index].batch;
+    for (int batch = 0; batch <= last_batch; batch++) begin
       logic [15:0] mask;
       int count = batch_jobs(batch, mask);
-      if (count == 0) break;
+      if (count == 0) continue;
       post_batch(batch);
       collect(mask, count, BATCH_LIMIT);
       foreach (list.jobs[index]) if (list.jobs[index].batch == batch) predict(index);
-      batch++;
     end
 
     check_outcome(clean);
