@@ -102,6 +102,7 @@ a job posted during the reset) goes out at once.
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
 | activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
+| random regression, seeds 1 to 100 at the pnr size (38 with a faulty tenant: 27 invalid descriptors, 25 weight row faults, 21 SLVERR jobs; 681 clean jobs) and seeds 1 to 3 at full size | 103 passed | none stated | `make regress REGRESS_SEEDS=100` |
 | mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
 
 The pnr-size layout and full-size timing have not been obtained yet (see below).
