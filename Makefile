@@ -78,3 +78,14 @@ accuracy accuracy-full:
 largest-matrix:
 	@dv/run_tests $(BUILD) dv/top/largest_matrix; status=$$?; \
 	  grep -h "largest_matrix:" $(BUILD)/largest_matrix/sim.log 2>/dev/null; exit $$status
+
+# Random regression outside CI: REGRESS_SEEDS pnr seeds and REGRESS_FULL_SEEDS full-size
+# seeds from REGRESS_FIRST, REGRESS_JOBS simulations at a time
+REGRESS_SEEDS ?= 50
+REGRESS_FULL_SEEDS ?= 3
+REGRESS_FIRST ?= 1
+REGRESS_JOBS ?= 2
+
+.PHONY: regress
+regress:
+	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)

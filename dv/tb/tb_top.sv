@@ -19,6 +19,7 @@ module tb_top;
   `include "int4/test_int4.svh"
   `include "isolation/test_isolation.svh"
   `include "largest_matrix/test_largest_matrix.svh"
+  `include "memory_reset/test_memory_reset.svh"
   `include "multi_layer/test_multi_layer.svh"
   `include "random_jobs/test_random_jobs.svh"
   `include "ref_step/test_ref_step.svh"
@@ -52,6 +53,7 @@ module tb_top;
         "int4",
         "isolation",
         "largest_matrix",
+        "memory_reset",
         "multi_layer",
         "random_jobs",
         "ref_step",
@@ -79,6 +81,7 @@ module tb_top;
   initial if (chosen("int4")) int4.test_int4();
   initial if (chosen("isolation")) isolation.test_isolation();
   initial if (chosen("largest_matrix")) largest_matrix.test_largest_matrix();
+  initial if (chosen("memory_reset")) memory_reset.test_memory_reset();
   initial if (chosen("multi_layer")) multi_layer.test_multi_layer();
   initial if (chosen("random_jobs")) random_jobs.test_random_jobs();
   initial if (chosen("ref_step")) ref_step.test_ref_step();

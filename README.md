@@ -68,6 +68,8 @@ make lint test elab mutants
 | `make accuracy-full` | the same stacks at full size (`dv/top/accuracy_full`); outside `make test` because its simulation takes about 5 CPU minutes after a full-size build |
 | `make formats-full` | the directed cases of `dv/top/formats` at full size (`dv/top/formats_full`); outside `make test` because of its build and run time |
 | `make largest-matrix` | a dense projected LSTM whose gate matrix is 4,096 rows by 1,024 columns, at full size (`dv/top/largest_matrix`); outside `make test` because of its build and run time |
+| `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
+| `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
@@ -114,8 +116,8 @@ layer's outputs are degenerate (more than 5% saturated, more than 10% zero, or a
 below 16 LSB), and prints those fractions.
 
 The top-level tests in `dv/top` run the whole block against the transaction-level
-reference model in `dv/tb`. `ref_step`, `bandwidth`, `block_reset`, `multi_layer`, `gru`,
-`int4` and `two_tenants` run at full size, the others at the pnr size.
+reference model in `dv/tb`. `ref_step`, `bandwidth`, `multi_layer`, `gru`, `int4` and
+`two_tenants` run at full size, the others at the pnr size.
 
 Every top-level test of one size runs on the same Verilator build of `dv/tb/tb_top.sv`,
 which contains the bench once and every test body, and runs the one named by
@@ -141,6 +143,23 @@ sets how many tests run at once and `TEST_CORES` the cores that builds may use (
 | `corner` | a window ending on a burst's last byte, SLVERR in the middle of a weight row, state carried across doorbells, cell-state saturation at both rails, a weight set to zero in mid-run |
 | `reset_writes` | a tenant reset while the tenant's write responses are held |
 
+The random test draws everything from its seed when it runs: one to four tenants with
+different weights, models of one to three layers of every type in INT8 or INT4 with K
+from `LANES` to dense, 1 to 64 frames, random active and reset masks, state carried
+between jobs of one stream group, and the memory's latency and back-pressure. In half
+the seeds with more than one tenant, one tenant also gets jobs with an invalid
+descriptor field, a weight row fault or SLVERR on one beat of its weights or biases.
+The other tenants must stay bit-exact, and each failed job must end with the status,
+field, layer and frame that both the reference model and the compressor predict. The
+seed is printed in the log (`case random_pnr_N`), and a failing seed is rerun alone
+with `make test-random_jobs SEED=N`.
+
+The reset tests run at the pnr size. `block_reset` asserts `rst_n` alone and then both
+resets together in mid-traffic, and `memory_reset` asserts `axi_rst_n` alone. Each
+checks at every edge that no port whose logic is in reset takes or offers a transfer,
+and that the first access after release (a register read, or the first read request of
+a job posted during the reset) goes out at once.
+
 ## Measured results
 
 | figure | result | target | measured by |
@@ -160,6 +179,7 @@ sets how many tests run at once and `TEST_CORES` the cores that builds may use (
 | GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 29,422 for 6,144, 30,030 for 12,288, 34,076 for 24,576 | none stated | `make test-formats` |
 | GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 130,651 for 49,152, 129,300 for 49,152, 131,560 for 98,304 | none stated | `make formats-full` |
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,008 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
+| random regression, seeds 1 to 100 at the pnr size (38 with a faulty tenant: 27 invalid descriptors, 25 weight row faults, 21 SLVERR jobs; 681 clean jobs) and seeds 1 to 3 at full size | 103 passed | none stated | `make regress REGRESS_SEEDS=100` |
 | mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
 
 The pnr-size layout and full-size timing have not been obtained yet (see below).
