@@ -8,7 +8,7 @@ YOSYS ?= yosys
 
 RTL_FILES := $(shell cat rtl/full.f)
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS := $(sort $(notdir $(wildcard dv/top/*)))
+TOP_TESTS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/top/*/))))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 .PHONY: all lint test elab clean $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
@@ -26,7 +26,8 @@ lint:
 test:
 	@dv/run_tests $(BUILD) $(UNIT_TESTS:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%)
 
-test-%:
+# A static pattern rule, because make does not search pattern rules for phony targets
+$(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS)): test-%:
 	@dv/run_tests $(BUILD) $(wildcard dv/unit/$* dv/top/$*)
 
 # Whole-design elaboration in Yosys, failing on latches, loops and bad drivers
@@ -62,3 +63,31 @@ pnr:
 .PHONY: mutants
 mutants:
 	@dv/mutants/run -j $(JOBS)
+
+# Accuracy against onnxruntime, and the full-size runs that are too long for make test
+LONG_TESTS := accuracy_full formats_full largest_matrix
+TOP_TESTS := $(filter-out $(LONG_TESTS),$(TOP_TESTS))
+
+.PHONY: accuracy accuracy-full formats-full largest-matrix
+
+formats-full:
+	@dv/run_tests $(BUILD) dv/top/formats_full
+
+accuracy accuracy-full:
+	@dv/run_tests $(BUILD) dv/top/$(subst -,_,$@); status=$$?; \
+	  cat $(BUILD)/$(subst -,_,$@)/check.log 2>/dev/null; exit $$status
+
+largest-matrix:
+	@dv/run_tests $(BUILD) dv/top/largest_matrix; status=$$?; \
+	  grep -h "largest_matrix:" $(BUILD)/largest_matrix/sim.log 2>/dev/null; exit $$status
+
+# Random regression outside CI: REGRESS_SEEDS pnr seeds and REGRESS_FULL_SEEDS full-size
+# seeds from REGRESS_FIRST, REGRESS_JOBS simulations at a time
+REGRESS_SEEDS ?= 50
+REGRESS_FULL_SEEDS ?= 3
+REGRESS_FIRST ?= 1
+REGRESS_JOBS ?= 2
+
+.PHONY: regress
+regress:
+	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)

@@ -51,7 +51,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the block thro
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy;
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy,
+onnx and onnxruntime;
 `.ci/run` installs what is missing and then runs the test command:
 
 ```
@@ -63,6 +64,12 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8); waivers in `rtl/lint_waivers.vlt`, each with its reason |
 | `make test` | every unit test (`dv/unit`, full and pnr size) and top-level test (`dv/top`), closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
+| `make accuracy` | the accuracy stacks at the pnr size against onnxruntime (`dv/top/accuracy`), printing the comparison; part of `make test`, because its simulation and check take about 1.5 minutes |
+| `make accuracy-full` | the same stacks at full size (`dv/top/accuracy_full`); outside `make test` because its simulation takes about 5 CPU minutes after a full-size build |
+| `make formats-full` | the directed cases of `dv/top/formats` at full size (`dv/top/formats_full`); outside `make test` because of its build and run time |
+| `make largest-matrix` | a dense projected LSTM whose gate matrix is 4,096 rows by 1,024 columns, at full size (`dv/top/largest_matrix`); outside `make test` because of its build and run time |
+| `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
+| `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
@@ -70,7 +77,88 @@ make lint test elab mutants
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
 bound checkers used in simulation. Test data comes from the compressor in
 `dv/compress`, which prunes, quantizes and packs weights and also holds a second,
-independent integer model of the arithmetic.
+independent integer model of the arithmetic. The directed cases of `dv/top/formats` and
+the accuracy stacks are written by `dv/compress/bnp_cases_formats.py`.
+
+`dv/top/formats` runs the directed format and shape cases at the pnr size one after
+another, with a block reset between them, and reports each by name. Every case is
+bit-exact against the reference model: INT4 gate and projection matrices (alone and
+mixed with INT8), GRU layers in INT8 and INT4, GRU rows of two, four and eight groups
+(timed at a fixed 64-cycle latency), FC layers with each activation in both formats,
+dense matrices including one as wide as the build allows, an FC layer of 4,096 rows,
+one active stream (the first and the last), a one-frame job and a 64-frame job.
+`dv/top/formats_full` runs the same cases at full size, except the 4,096-row FC layer,
+which `dv/top/largest_matrix` covers there together with the widest gate matrix.
+
+## Accuracy check
+
+The accuracy test runs two stacks of three layers for 100 frames on every stream, in
+two jobs of 64 and 36 frames on the same stream group, so the state is carried across
+a doorbell. Tenant 0 runs an LSTM layer, a projected LSTM and an FC layer, and tenant 1
+three GRU layers. The data is shaped like a trained speech encoder: the inputs are
+normalized features with frame-to-frame correlation at a scale of 1/32, the weights
+are pruned and quantized per gate at their peak, h is at 1/128, and the projection and
+FC outputs at 1/64 and 1/32. Both jobs are bit-exact against the reference model, and
+the memory image after the run goes to `dv/accuracy/bnp_accuracy.py`.
+
+The checker builds each stack as an ONNX graph from the dequantized weights, biases and
+inputs (the integers times their scales) and runs it in onnxruntime. LSTM and GRU layers
+use the LSTM and GRU operators (GRU with `linear_before_reset`). The LSTM operator has no
+projection, so a projected LSTM runs it one frame at a time on `[x_t, r_t-1]` with the
+recurrent weights in W, followed by the projection as a MatMul. An FC layer is a MatMul
+with its activation. We compare layer by layer against onnxruntime's own float chain:
+each onnxruntime layer gets the float output of the layer below, not the engine's, so
+the errors of the lower layers add up in the upper ones. The engine's INT8 outputs of
+every layer, read from memory and dequantized with the layer's output scale, are
+compared with the float outputs in units of the output LSB. A stack passes when 99.9%
+of its outputs are within 3 LSB and none is beyond 8. The test also fails when a
+layer's outputs are degenerate (more than 5% saturated, more than 10% zero, or an RMS
+below 16 LSB), and prints those fractions.
+
+The top-level tests in `dv/top` run the whole block against the transaction-level
+reference model in `dv/tb`. `ref_step`, `bandwidth`, `multi_layer`, `gru`, `int4` and
+`two_tenants` run at full size, the others at the pnr size.
+
+Every top-level test of one size runs on the same Verilator build of `dv/tb/tb_top.sv`,
+which contains the bench once and every test body, and runs the one named by
+`+test=NAME`. The body is a task `test_NAME` in `dv/top/NAME/test_NAME.svh`, inside a
+named block that keeps the test's own parameters, helpers and monitors apart from the
+others'. A test is at the pnr size when its `flags` file holds `+define+BNP_PNR` and at
+full size when it has none. `dv/run_tests` first builds each size that the requested
+tests need (`dv/tb/build_top`, into `top_pnr` and `top_full` under the build folder),
+then runs every test in its own directory with its own `prepare`, `plusargs` and `check`,
+so results and known issues stay per test. When a shared build fails, every test of that
+size fails with status `build`. Unit tests in `dv/unit` keep a build each. `TEST_JOBS`
+sets how many tests run at once and `TEST_CORES` the cores that builds may use (at most
+`nproc`).
+
+| test | what it runs |
+|---|---|
+| `ref_step`, `bandwidth` | the reference projected-LSTM step, alone and back to back |
+| `multi_layer`, `gru`, `int4`, `random_jobs` | layer types, formats and shapes, bit-exact |
+| `two_tenants`, `fairness`, `bucket_limit` | tenants sharing the array, fair shares, newcomer wait, token buckets |
+| `isolation` | one tenant's faults and reset beside two others, which stay bit-exact, with their waits measured |
+| `slverr_ordering`, `cpl_ring_full`, `tenant_ctrl`, `block_reset` | bus errors, a full completion ring, drain, abort and reset of a tenant, block reset |
+| `doorbell_regs` | register map, doorbell and consumer checks, interrupts and counters |
+| `corner` | a window ending on a burst's last byte, SLVERR in the middle of a weight row, state carried across doorbells, cell-state saturation at both rails, a weight set to zero in mid-run |
+| `reset_writes` | a tenant reset while the tenant's write responses are held |
+
+The random test draws everything from its seed when it runs: one to four tenants with
+different weights, models of one to three layers of every type in INT8 or INT4 with K
+from `LANES` to dense, 1 to 64 frames, random active and reset masks, state carried
+between jobs of one stream group, and the memory's latency and back-pressure. In half
+the seeds with more than one tenant, one tenant also gets jobs with an invalid
+descriptor field, a weight row fault or SLVERR on one beat of its weights or biases.
+The other tenants must stay bit-exact, and each failed job must end with the status,
+field, layer and frame that both the reference model and the compressor predict. The
+seed is printed in the log (`case random_pnr_N`), and a failing seed is rerun alone
+with `make test-random_jobs SEED=N`.
+
+The reset tests run at the pnr size. `block_reset` asserts `rst_n` alone and then both
+resets together in mid-traffic, and `memory_reset` asserts `axi_rst_n` alone. Each
+checks at every edge that no port whose logic is in reset takes or offers a transfer,
+and that the first access after release (a register read, or the first read request of
+a job posted during the reset) goes out at once.
 
 ## Measured results
 
@@ -80,9 +168,18 @@ independent integer model of the arithmetic.
 | back-to-back reference steps | 75,063 cycles per step, 1,335 array stall cycles per step | none stated | `make test-bandwidth` |
 | fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
 | newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
+| waits of two tenants beside a faulting one, steps of each other tenant in one wait | 2 of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
 | activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
+| accuracy against onnxruntime, LSTM, projected-LSTM and FC stack, 100 frames of 8 streams in two jobs, pnr size | 100.000% within 3 LSB, none beyond 8, worst 2.17 LSB (per layer 1.75, 1.72, 2.17) | 99.9% within 3 LSB, none beyond 8 | `make accuracy` |
+| accuracy against onnxruntime, three GRU layers, likewise | 100.000% within 3 LSB, none beyond 8, worst 2.11 LSB (per layer 1.31, 1.70, 2.11) | 99.9% within 3 LSB, none beyond 8 | `make accuracy` |
+| accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size | 99.9999% within 3 LSB (2 of 2,048,000 outputs beyond), none beyond 8, worst 3.19 LSB (per layer 3.19, 1.82, 2.20) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
+| accuracy, three GRU layers, 100 frames of 64 streams, full size | 100.000% within 3 LSB, none beyond 8, worst 2.71 LSB (per layer 1.89, 2.57, 2.71) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
+| GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 29,422 for 6,144, 30,030 for 12,288, 34,076 for 24,576 | none stated | `make test-formats` |
+| GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 130,651 for 49,152, 129,300 for 49,152, 131,560 for 98,304 | none stated | `make formats-full` |
+| dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,008 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
+| random regression, seeds 1 to 100 at the pnr size (38 with a faulty tenant: 27 invalid descriptors, 25 weight row faults, 21 SLVERR jobs; 681 clean jobs) and seeds 1 to 3 at full size | 103 passed | none stated | `make regress REGRESS_SEEDS=100` |
 | mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
 
 The pnr-size layout and full-size timing have not been obtained yet (see below).
@@ -104,8 +201,10 @@ not fail `make test`. Beyond that list:
   48-bit tags, one comparison per stage. The MAC array's `ready` reaches back through
   the activation unit's row acceptance combinationally. None of these has been timed.
 - GRU layers with rows of four groups or fewer run at about half rate, because an n row
-  waits until its cell's r row has left the sigmoid.
+  waits until its cell's r row has left the sigmoid. At full size, 16 frames of 768 rows
+  of four groups take as long as the same layer with eight groups (see the results
+  table).
 - The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
   finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
-- Coverage measurement, the accuracy test against onnxruntime and the gate-level run
-  of the synthesized netlist do not exist yet.
+- Coverage measurement and the gate-level run of the synthesized netlist do not exist
+  yet.
