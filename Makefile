@@ -22,9 +22,18 @@ lint:
 	$(SLANG) -q --top bnp_top -f rtl/full.f
 	$(SLANG) -q --top bnp_top -f rtl/pnr.f
 
-# Every unit and top-level test, with a closing count
+# Unit tests at the pnr size and those without a size, and every top-level test but the
+# long ones, with a closing count. The full-size unit tests and the long top-level tests
+# run under test-full, outside CI.
+UNIT_FULL = $(foreach t,$(UNIT_TESTS),$(if $(filter $(t)_pnr,$(UNIT_TESTS)),$(t)))
+UNIT_CI = $(filter-out $(UNIT_FULL),$(UNIT_TESTS))
+
 test:
-	@dv/run_tests $(BUILD) $(UNIT_TESTS:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%)
+	@dv/run_tests $(BUILD) $(UNIT_CI:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%)
+
+.PHONY: test-full
+test-full:
+	@dv/run_tests $(BUILD) $(UNIT_FULL:%=dv/unit/%) $(LONG_TESTS:%=dv/top/%)
 
 # A static pattern rule, because make does not search pattern rules for phony targets
 $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS)): test-%:
