@@ -90,7 +90,9 @@ layer, frame, the decoded layer fields, the frame's addresses, requantization pa
 the active mask and the zero mask (the reset mask on frame 0, zero otherwise).
 
 * Each unit keeps a queue of two commands: the step it is working on and the next.
-  Its ``cmd_ready`` says the queue has room and never depends on ``cmd_valid``.
+  Its ``cmd_ready`` says the queue has room and never depends on ``cmd_valid``. All
+  six units use the same queue module, ``bnp_step_queue``, which holds the tag and the
+  unit's own fields of each command and reports the dones.
 * The scheduler raises ``cmd_valid`` for exactly one cycle, and only in a cycle in
   which all six ``cmd_ready`` are high. Every unit takes the command in that cycle.
 * Each unit reports exactly one ``done`` per command, in command order, with status
@@ -98,7 +100,10 @@ the active mask and the zero mask (the reset mask on frame 0, zero otherwise).
 * ``kill_valid`` with a tag makes a unit drop everything of that step: its queued
   command, items in its pipeline and beats still to return from the DMA. If it has
   not reported the step yet, it reports it (aborted, or its own error) once nothing
-  of the step is left inside it. A kill of a tag already reported is ignored.
+  of the step is left inside it. A kill of a tag already reported is ignored, and so
+  is a kill in the cycle in which the unit decides a step's done: that step is
+  reported as it stood. A unit's own error in the cycle of a kill is reported as the
+  error, not as aborted.
 * A step is done when all six units report OK. The state manager reports only after
   every write of the step has its B response, so the board then advances safely.
 * Tags are two bits. A tag is reused only after all six units have reported it.
@@ -207,6 +212,9 @@ queue.
   in that same cycle. If its own load has not started, it takes one free half for
   m_t and leaves the other to its loader.
 * The array reads the gate half when ``gate_ready`` shows the running step's tag.
+  It registers ``gate_ready`` and ``proj_ready`` on the way in, so the buffer lowers
+  a ready only after the phase's end pulse or a cycle after a kill, and keeps a killed
+  step's halves for at least that cycle.
   When the array has issued the phase's last read it pulses ``gate_end``, and the
   half is released two cycles later, after that read has left the RAM.
 * For a projected step, ``proj_ready`` rises when the cell update has written the

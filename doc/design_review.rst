@@ -7,8 +7,9 @@ requirements and the plan. Each finding below is a case that broke the plan, wor
 through step by step, with the fix that the plan now carries and the test or run that
 covers it. A second reading of the fixed plan found DR-14 to DR-18, and DR-19 came
 from a top-level test once the RTL ran. The last column
-names tests under ``make test`` that run the case and pass today; where a case has no
-directed test yet, it says so.
+names tests that run the case and pass today. A unit test named here runs at the pnr
+size under ``make test`` and at full size under ``make test-full``. Where a case has no
+directed test yet, the column says so.
 
 .. list-table::
    :header-rows: 1

@@ -41,9 +41,12 @@ AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├
 - Descriptor validation with a field code in the error completion, completion entries
   reserved before a job is fetched, and error completions that wait for every
   response of the failed job.
-- A separate bus-stage reset (`axi_rst_n`) so that a block reset alone never leaves
-  the memory system owed write beats, followed by a quiet period that drops late
-  responses.
+- A separate memory-side reset (`axi_rst_n`). A block reset alone never leaves the
+  memory system owed write beats and is followed by a quiet period that drops late
+  responses. A memory-side reset alone answers every request in flight as a bus error,
+  so the affected jobs end with the bus status and nothing waits.
+- A tenant reset cuts the tenant's queued bursts from the bus from the cycle its
+  `RESET` write is answered, and completes after the responses of those already sent.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`
 and the review of the plan `doc/design_review.rst`. Software sees the block through
@@ -52,27 +55,35 @@ and the review of the plan `doc/design_review.rst`. Software sees the block thro
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy,
-onnx and onnxruntime;
-`.ci/run` installs what is missing and then runs the test command:
+onnx and onnxruntime. `.ci/run` installs what is missing and then runs the test
+command:
 
 ```
-make lint test elab mutants
+make lint test elab
 ```
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build (16 x 64) and the pnr build (4 x 8); waivers in `rtl/lint_waivers.vlt`, each with its reason |
-| `make test` | every unit test (`dv/unit`, full and pnr size) and top-level test (`dv/top`), closing with `N passed, N failed` |
+| `make test` | the unit tests at the pnr size and those without a size (`dv/unit`), and every top-level test (`dv/top`) except the three long ones below, closing with `N passed, N failed` |
+| `make test-full` | the unit tests at full size and the three long top-level tests; outside CI |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
-| `make accuracy` | the accuracy stacks at the pnr size against onnxruntime (`dv/top/accuracy`), printing the comparison; part of `make test`, because its simulation and check take about 1.5 minutes |
-| `make accuracy-full` | the same stacks at full size (`dv/top/accuracy_full`); outside `make test` because its simulation takes about 5 CPU minutes after a full-size build |
-| `make formats-full` | the directed cases of `dv/top/formats` at full size (`dv/top/formats_full`); outside `make test` because of its build and run time |
-| `make largest-matrix` | a dense projected LSTM whose gate matrix is 4,096 rows by 1,024 columns, at full size (`dv/top/largest_matrix`); outside `make test` because of its build and run time |
+| `make accuracy` | the accuracy stacks at the pnr size against onnxruntime (`dv/top/accuracy`, part of `make test`), printing the comparison |
+| `make accuracy-full` | the same stacks at full size (`dv/top/accuracy_full`); long |
+| `make formats-full` | the directed cases of `dv/top/formats` at full size (`dv/top/formats_full`); long |
+| `make largest-matrix` | a dense projected LSTM whose gate matrix is 4,096 rows by 1,024 columns, at full size (`dv/top/largest_matrix`); long |
 | `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
 | `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
-| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (full-size synthesis and timing; the pnr build through layout); outside CI |
+| `make elab` | Yosys elaboration of both builds, flat and with the hierarchy kept, failing on latches, loops, undriven or multiply driven nets |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test; outside CI |
+| `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
+| `make pnr` | the pnr build through layout; outside CI |
+
+CI has to finish within an hour on a two-core machine. `make test` took 22 minutes
+on eight cores, using 76 CPU-minutes. The full-size unit tests, the three long
+top-level tests, the mutation run and the random regression therefore run under their
+own targets. The scheduler's unit tests compile their model at `-O0`, because its
+dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
 
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
 bound checkers used in simulation. Test data comes from the compressor in
@@ -164,11 +175,11 @@ a job posted during the reset) goes out at once.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,542 cycles | at most 80,000 | `make test-ref_step` |
-| back-to-back reference steps | 75,063 cycles per step, 1,335 array stall cycles per step | none stated | `make test-bandwidth` |
+| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,601 cycles | at most 80,000 | `make test-ref_step` |
+| back-to-back reference steps | 75,062 cycles per step, 1,334 array stall cycles per step | none stated | `make test-bandwidth` |
 | fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
 | newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
-| waits of two tenants beside a faulting one, steps of each other tenant in one wait | 2 of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
+| waits of two tenants beside a faulting one, steps of each other tenant in one wait | at most 2 steps of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | 25% | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | 66.7% | `make test-bucket_limit` |
 | activation functions, all 65,536 inputs | worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh) | 2^-10 (9.8e-4) | `make test-act_table` |
@@ -176,35 +187,38 @@ a job posted during the reset) goes out at once.
 | accuracy against onnxruntime, three GRU layers, likewise | 100.000% within 3 LSB, none beyond 8, worst 2.11 LSB (per layer 1.31, 1.70, 2.11) | 99.9% within 3 LSB, none beyond 8 | `make accuracy` |
 | accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size | 99.9999% within 3 LSB (2 of 2,048,000 outputs beyond), none beyond 8, worst 3.19 LSB (per layer 3.19, 1.82, 2.20) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
 | accuracy, three GRU layers, 100 frames of 64 streams, full size | 100.000% within 3 LSB, none beyond 8, worst 2.71 LSB (per layer 1.89, 2.57, 2.71) | 99.9% within 3 LSB, none beyond 8 | `make accuracy-full` |
-| GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 29,422 for 6,144, 30,030 for 12,288, 34,076 for 24,576 | none stated | `make test-formats` |
-| GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 130,651 for 49,152, 129,300 for 49,152, 131,560 for 98,304 | none stated | `make formats-full` |
-| dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,008 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
-| random regression, seeds 1 to 100 at the pnr size (38 with a faulty tenant: 27 invalid descriptors, 25 weight row faults, 21 SLVERR jobs; 681 clean jobs) and seeds 1 to 3 at full size | 103 passed | none stated | `make regress REGRESS_SEEDS=100` |
-| mutation testing | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed below | every survivor tested, waived or listed | `make mutants` |
-
-The pnr-size layout and full-size timing have not been obtained yet (see below).
+| GRU layer of 144 rows of four groups into the activation unit at the array's rate | 601 cycles from the first array cycle to the last chunk, no array stall | at most 576 array cycles plus the unit's fill of 25 | `make test-act_gru_rate` |
+| GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 15,385 for 6,144, 21,936 for 12,288, 34,453 for 24,576 | none stated | `make test-formats` |
+| GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 84,899 for 49,152, 84,931 for 49,152, 115,699 for 98,304 | none stated | `make formats-full` |
+| dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
+@REGRESS@
+@MUTANTS@
+| full-size synthesis, setup at 2,500 ps at the WC corner before placement | not obtained (see known issues) | no negative slack | `make synth` |
 
 ## Known issues
 
-Tests that fail today are listed in `dv/known_issues.txt`; they are reported but do
-not fail `make test`. Beyond that list:
+Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
+the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- Mutant m03 survives: it widens a bit-select past its vector, which Verilator masks
-  to the vector width while synthesis drops the write, so no simulated test can see it.
-- `make synth` and `make pnr` have not completed. Four units synthesized alone at full
-  size (activation, cell update, fetcher, weight decoder) meet setup at 2.5 ns with at
-  least 350 ps of slack before placement; the whole top has not been timed, and no
-  layout exists.
-- Several address adds (operand loader, state manager, fetcher, completion writer) are
-  34 to 40 bits wide in one stage, and the token bucket level is a 48-bit three-input
-  add in one stage, beyond the one-32-bit-add rule. The scheduler's pick tree compares
-  48-bit tags, one comparison per stage. The MAC array's `ready` reaches back through
-  the activation unit's row acceptance combinationally. None of these has been timed.
-- GRU layers with rows of four groups or fewer run at about half rate, because an n row
-  waits until its cell's r row has left the sigmoid. At full size, 16 frames of 768 rows
-  of four groups take as long as the same layer with eight groups (see the results
-  table).
+- `make synth` has not completed at full size, so the whole block has no timing figure
+  yet. A first run ran out of memory in ABC on the MAC array, which was then one
+  module with all 1,024 multipliers; the array now maps per stream (`bnp_mac_stream`).
+  A second run mapped every module in 76 minutes but stopped at the flow's final check
+  on a net with two drivers: the completion writer's busy flags were also an undriven
+  output of the register block. That is fixed, and `make elab` now also checks with the
+  hierarchy kept, which catches such a net. The pipelining of the address adds, the
+  token bucket, the scheduler's tag comparisons, the MAC adder tree and the readies
+  between the MAC array, the activation unit and the cell update was timed only unit by
+  unit at the pnr size before placement, with scripts outside the repository.
+- The pnr-size layout (`make pnr`) has not been run, and the gate-level run of the
+  synthesized netlist does not exist yet.
 - The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
   finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
-- Coverage measurement and the gate-level run of the synthesized netlist do not exist
-  yet.
+  The other invariants of the specification have no proof yet.
+- Coverage measurement does not exist yet.
+- The use-case-3 wait bound is checked in the form that start-time fair queueing gives:
+  while a tenant with steps of c_X array cycles waits, another tenant with steps of
+  c_B runs at most 1 + c_X / c_B steps at equal weights. That equals the literal bound
+  of one step per other tenant only for a tenant that gains work after idling, or whose
+  neighbours have the longer steps. In `isolation`, 22 waits of the tenant with
+  2,048-cycle steps saw two steps of the one with 1,152-cycle steps.
