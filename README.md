@@ -79,8 +79,8 @@ make lint test elab
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
 | `make pnr` | the pnr build through layout; outside CI |
 
-CI has to finish within an hour on a two-core machine. `make test` took 22 minutes
-on eight cores, using 76 CPU-minutes. The full-size unit tests, the three long
+CI has to finish within an hour on a two-core machine. `.ci/run` took 17 minutes on
+eight cores, using 65 CPU-minutes; a two-core machine has not been tried. The full-size unit tests, the three long
 top-level tests, the mutation run and the random regression therefore run under their
 own targets. The scheduler's unit tests compile their model at `-O0`, because its
 dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
@@ -191,7 +191,7 @@ a job posted during the reset) goes out at once.
 | GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 15,385 for 6,144, 21,936 for 12,288, 34,453 for 24,576 | none stated | `make test-formats` |
 | GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 84,899 for 49,152, 84,931 for 49,152, 115,699 for 98,304 | none stated | `make formats-full` |
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
-| random regression, seeds 1 to 50 at the pnr size, every layer type and format, faults on one tenant in some seeds | 50 passed, none failed (the full-size seeds were not run on this RTL) | none stated | `make regress REGRESS_FULL_SEEDS=0` |
+| random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
 | mutation testing, 30 deliberate test bugs (six rows redrawn after their lines were removed) | 26 killed, 2 waived as equivalent (m08, m33), 2 survivors listed as known issues (m03, m34) | every survivor tested, waived or listed | `make mutants` |
 | full-size synthesis, setup at 2,500 ps at the WC corner before placement | not obtained (see known issues) | no negative slack | `make synth` |
 
