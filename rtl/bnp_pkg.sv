@@ -1,11 +1,15 @@
 // Besra-NPU shared parameters, types, memory formats and unit-boundary records.
-// The pnr build (BNP_PNR) shrinks the row engine to 4 lanes by 8 streams; memory
-// records keep their full-size layout in both builds.
+// The pnr build (BNP_PNR) shrinks the row engine to 4 lanes by 8 streams, and the
+// proof build (BNP_FORMAL) shrinks the engine and the tenant tables further; memory
+// records keep their full-size layout in every build.
 
 package bnp_pkg;
 
   // Build size
-`ifdef BNP_PNR
+`ifdef BNP_FORMAL
+  localparam int LANES = 2;
+  localparam int STREAMS = 2;
+`elsif BNP_PNR
   localparam int LANES = 4;
   localparam int STREAMS = 8;
 `else
@@ -13,11 +17,19 @@ package bnp_pkg;
   localparam int STREAMS = 64;
 `endif
 
+  // Proofs run at the smallest size at which requests still meet
+`ifdef BNP_FORMAL
+  localparam int TENANTS = 2;
+  localparam int SLOTS = 2;
+  localparam int MAX_LAYERS = 2;
+  localparam int MAX_FRAMES = 2;
+`else
   localparam int TENANTS = 16;
   localparam int SLOTS = 2;
-  localparam int JOB_SLOTS = TENANTS * SLOTS;
   localparam int MAX_LAYERS = 8;
   localparam int MAX_FRAMES = 64;
+`endif
+  localparam int JOB_SLOTS = TENANTS * SLOTS;
   localparam int BANK_DEPTH = 64;
   localparam int MAX_COLS = BANK_DEPTH * LANES;
   localparam int MAX_ROWS = 4096;
