@@ -62,11 +62,15 @@ synth:
 	$(SYNTH_FLOW) synth-report
 	syn/report $(SYNTH_WORK) bnp_full $$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
-# pnr build through routing and the final report
+# pnr build through routing, then the figures of syn/report at both corners
+PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) finish
-	@echo "Reports: $(PNR_WORK)/reports/asap7/bnp_pnr/base (6_finish.rpt, 5_route_drc.rpt)"
+	$(PNR_FLOW) finish
+	syn/report --pnr $(PNR_WORK) bnp_pnr \
+	  "$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  "$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
 
 # Mutation testing of the unit tests, for units whose own tests pass
 .PHONY: mutants
