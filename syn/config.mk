@@ -15,6 +15,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Map each unit on its own. Even the pnr build keeps every per-tenant table at its
+# full 16 tenants, and ABC ran out of memory on the flat design.
+export SYNTH_HIERARCHICAL = 1
+
 # Map with ABC's area script. The speed script had not finished mapping the
 # full-size activation unit alone (330,000 gates) after 15 minutes here, while the
 # area script took 8. Expect its paths to be somewhat slower than the speed script's.
