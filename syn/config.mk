@@ -15,8 +15,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# Map each unit on its own. Even the pnr build keeps every per-tenant table at its
-# full 16 tenants, and ABC ran out of memory on the flat design.
+# Map each unit on its own. ABC ran out of memory on the flat full-size design, and
+# the pnr build keeps every per-tenant table at its full 16 tenants.
 export SYNTH_HIERARCHICAL = 1
 
 # Map with ABC's area script. The speed script had not finished mapping the
