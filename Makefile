@@ -59,7 +59,7 @@ SYNTH_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(SYNTH_FLOW) synth-report
+	$(SYNTH_FLOW) synth
 	syn/report $(SYNTH_WORK) bnp_full $$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
 # pnr build through routing, then the figures of syn/report at both corners

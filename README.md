@@ -193,23 +193,40 @@ a job posted during the reset) goes out at once.
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
 | random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
 | mutation testing, 30 deliberate test bugs (six rows redrawn after their lines were removed) | 26 killed, 2 waived as equivalent (m08, m33), 2 survivors listed as known issues (m03, m34) | every survivor tested, waived or listed | `make mutants` |
-| full-size synthesis, setup at 2,500 ps at the WC corner before placement | not obtained (see known issues) | no negative slack | `make synth` |
+| full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
+
+## Synthesis
+
+`make synth` maps the full-size build (16 lanes by 64 streams) with the OpenROAD flow on
+ASAP7, one module at a time, and `syn/report` then times the netlist with OpenSTA at
+2,500 ps at the WC corner. Resets are excluded from that timing, because they are not
+buffered before placement. No wire load is applied before placement, so the slack is
+optimistic by the wires. On the RTL of this release the mapping took 81 minutes on four
+cores, and the flow found no latch, loop, unmapped cell or net with two drivers.
+
+| unit | cells | area (um2) |
+|---|---|---|
+| host_if | 63,388 | 9,144 |
+| job_fetch | 70,386 | 21,415 |
+| sched | 148,987 | 19,565 |
+| dma | 175,377 | 38,384 |
+| wdec | 46,763 | 11,806 |
+| opbuf | 75,705 | 106,169 |
+| mac | 995,931 | 114,180 |
+| act | 537,237 | 61,259 |
+| cell | 393,048 | 46,103 |
+| state | 33,706 | 16,799 |
+| contain | 63,701 | 9,170 |
+| whole block | 2,604,306 | 454,046 |
+
+The area includes 110 RAM macros: 82 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
+Every path meets setup, with the worst at 1,654 ps.
 
 ## Known issues
 
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- `make synth` has not completed at full size, so the whole block has no timing figure
-  yet. A first run ran out of memory in ABC on the MAC array, which was then one
-  module with all 1,024 multipliers; the array now maps per stream (`bnp_mac_stream`).
-  A second run mapped every module in 76 minutes but stopped at the flow's final check
-  on a net with two drivers: the completion writer's busy flags were also an undriven
-  output of the register block. That is fixed, and `make elab` now also checks with the
-  hierarchy kept, which catches such a net. The pipelining of the address adds, the
-  token bucket, the scheduler's tag comparisons, the MAC adder tree and the readies
-  between the MAC array, the activation unit and the cell update was timed only unit by
-  unit at the pnr size before placement, with scripts outside the repository.
 - The pnr-size layout (`make pnr`) has not been run, and the gate-level run of the
   synthesized netlist does not exist yet.
 - The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
