@@ -101,8 +101,8 @@ REGRESS_JOBS ?= 2
 regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
 
-# Line and covergroup coverage of the make test suite, outside CI: every test writes its own
-# data file under $(BUILD)/coverage, and dv/coverage/report merges them and checks the figures
+# Line and covergroup coverage of the make test suite, outside CI. Every test writes its own
+# data file under $(BUILD)/coverage, and dv/coverage/report merges and checks them.
 .PHONY: coverage
 coverage:
 	@COVERAGE=1 dv/run_tests $(BUILD)/coverage $(UNIT_CI:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%); \
