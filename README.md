@@ -227,8 +227,15 @@ Every path meets setup, with the worst at 1,654 ps.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- The pnr-size layout (`make pnr`) has not been run, and the gate-level run of the
-  synthesized netlist does not exist yet.
+- There is no layout yet. `make pnr` was started on this release and stopped after
+  synthesis, because the pnr build maps to 1,068,906 cells (act 276,529, dma 174,878,
+  cell 187,276, sched 126,899). Only the row engine shrinks in that build. Every
+  per-tenant table keeps its 16 tenants, and the activation unit keeps its 32
+  requantizers. A block of that size is far beyond what the flow can route on the
+  build machine (about 18 GB for 60,000 cells), and past the 40,000 cells above which
+  a block is laid out at a reduced size or unit by unit. That layout configuration is
+  still to be written, so the layout, hold timing and the slow and fast corners have
+  no figure.
 - The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
   finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
   The other invariants of the specification have no proof yet.
