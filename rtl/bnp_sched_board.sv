@@ -105,31 +105,25 @@ module bnp_sched_board
     end
   end
 
-  // Wavefront choice as a three-level tree. Frames done of a layer that is ready
-  // cannot change until that layer is dispatched, so reading them live here is safe.
+  // Wavefront choice as a binary tree over the layers, stored as a heap with the
+  // leaves at MAX_LAYERS - 1 and up. Frames done of a layer that is ready cannot
+  // change until that layer is dispatched, so reading them live here is safe.
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      choice_t level0[  MAX_LAYERS];
-      choice_t level1[MAX_LAYERS/2];
-      choice_t level2[MAX_LAYERS/4];
       // The winning key itself is not needed
       /* verilator lint_off UNUSEDSIGNAL */
-      choice_t best;
+      choice_t node[2*MAX_LAYERS-1];
       /* verilator lint_on UNUSEDSIGNAL */
       for (int l = 0; l < MAX_LAYERS; l++) begin
-        level0[l].ready = layer_ready_q[s][l];
-        level0[l].layer = LAYER_W'(l);
-        level0[l].key   = KEY_W'(l) + KEY_W'(frames_done[s][l]);
+        node[MAX_LAYERS-1+l].ready = layer_ready_q[s][l];
+        node[MAX_LAYERS-1+l].layer = LAYER_W'(l);
+        node[MAX_LAYERS-1+l].key   = KEY_W'(l) + KEY_W'(frames_done[s][l]);
       end
-      for (int i = 0; i < MAX_LAYERS / 2; i++) begin
-        level1[i] = pick_choice(level0[2*i], level0[2*i+1]);
+      for (int i = MAX_LAYERS - 2; i >= 0; i--) begin
+        node[i] = pick_choice(node[2*i+1], node[2*i+2]);
       end
-      for (int i = 0; i < MAX_LAYERS / 4; i++) begin
-        level2[i] = pick_choice(level1[2*i], level1[2*i+1]);
-      end
-      best = pick_choice(level2[0], level2[1]);
-      slot_choice_ready[s] = best.ready;
-      slot_choice_layer[s] = best.layer;
+      slot_choice_ready[s] = node[0].ready;
+      slot_choice_layer[s] = node[0].layer;
     end
   end
 
