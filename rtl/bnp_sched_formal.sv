@@ -271,6 +271,7 @@ module bnp_sched_formal
   // state agree with the bookkeeping above
   logic [STEP_TAGS-1:0] tag_ok;
   logic [STEP_TAGS-1:0][STEP_TAGS-1:0] tag_apart;
+  logic [JOB_SLOTS-1:0] slot_owned;
   logic [JOB_SLOTS-1:0] slot_ok;
   logic [JOB_SLOTS-1:0][MAX_LAYERS-1:0] layer_ok;
 
@@ -297,14 +298,15 @@ module bnp_sched_formal
       end
     end
     for (int j = 0; j < JOB_SLOTS; j++) begin
-      slot_ok[j] = (job_owned[j] == (slot_valid[j] || (free_valid && (free_jslot == JSLOT_W'(j)))))
-          && (job_frames[j] == job_frame_count[j]) && (job_layers[j] == job_layer_count[j])
+      slot_owned[j] = (job_owned[j] == (slot_valid[j] || (free_valid && (free_jslot == JSLOT_W'(j)))))
+          && (!(free_valid && (free_jslot == JSLOT_W'(j))) || !slot_valid[j])
+          && (!(cpl_valid && (cpl_jslot == JSLOT_W'(j))) || slot_valid[j]);
+      slot_ok[j] = (job_frames[j] == job_frame_count[j]) && (job_layers[j] == job_layer_count[j])
           && (!slot_valid[j] || (job_live[j] == !(slot_stop[j] || slot_failing[j])))
           && (!job_live[j] || ((job_frame_count[j] != '0)
           && (job_frame_count[j] <= FRAME_CNT_W'(MAX_FRAMES)) && (job_layer_count[j] != '0)
           && (job_layer_count[j] <= LAYER_CNT_W'(MAX_LAYERS))))
-          && (!(free_valid && (free_jslot == JSLOT_W'(j))) || !slot_valid[j])
-          && (!(cpl_valid && (cpl_jslot == JSLOT_W'(j))) || (slot_valid[j] && !slot_in_flight[j]));
+          && (!(cpl_valid && (cpl_jslot == JSLOT_W'(j))) || !slot_in_flight[j]);
       for (int l = 0; l < MAX_LAYERS; l++) begin
         logic held;
         held = 1'b0;
@@ -331,6 +333,7 @@ module bnp_sched_formal
     if (rst_n) begin
       board_tags: assert ((&tag_ok) && (&tag_apart));
       board_slots: assert (&slot_ok);
+      jobs_owned: assert (&slot_owned);
       board_layers: assert (&layer_ok);
       staged_command: assert (!staged_valid || staged_match);
       if (dispatch) begin
@@ -360,9 +363,10 @@ module bnp_sched_formal
     for (int t = 0; t < TENANTS; t++) begin
       logic [VTIME_W-1:0] bound;
       bound = LAG_LIMIT + (VTIME_W'(grace_used[t]) + VTIME_W'($countones(served[t]))) * STEP_LIMIT;
-      wait_ok[t] = 1'b1;
+      wait_ok[t] = !served[t][t] && ((served[t] == '0) || grace_used[t])
+          && (!grace_used[t] || tracking[t]);
       if (tracking[t]) begin
-        wait_ok[t] = (virtual_time - finish_tag[t]) < bound;
+        wait_ok[t] = wait_ok[t] && ((virtual_time - finish_tag[t]) < bound);
         for (int u = 0; u < TENANTS; u++) begin
           wait_ok[t] = wait_ok[t] && (((finish_tag[u] - virtual_time) < STEP_LIMIT)
               || ((virtual_time - finish_tag[u]) < bound));
@@ -393,7 +397,8 @@ module bnp_sched_formal
       board_reach_upper: cover (cmd_valid && (cmd.layer != '0));
       board_reach_later: cover (cmd_valid && (cmd.frame != '0));
       board_reach: cover (cmd_valid && (cmd.layer != '0) && (cmd.frame != '0));
-      wait_reach: cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & grace_used)));
+      wait_reach_grace: cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & ~grace_used)));
+      wait_reach_turn: cover (cmd_valid && (|(waiting & (TENANTS'(1) << cmd.tenant) & grace_used)));
     end
   end
 

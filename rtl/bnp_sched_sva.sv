@@ -7,7 +7,6 @@ module bnp_sched_sva
 
     // Dispatch and board
     input logic                                                   dispatch,
-    input logic [ TENANT_W-1:0]                                   dispatch_tenant,
     input logic [  JSLOT_W-1:0]                                   dispatch_jslot,
     input logic [  LAYER_W-1:0]                                   dispatch_layer,
     input logic [  FRAME_W-1:0]                                   dispatch_frame,
@@ -25,8 +24,11 @@ module bnp_sched_sva
     input logic [VTIME_W-1:0]              virtual_time,
 
     // Jobs and completions
-    input logic                     start_accept,
-    input logic     [  JSLOT_W-1:0] start_jslot,
+    input logic                       start_accept,
+    input logic     [    JSLOT_W-1:0] start_jslot,
+    input status_e                    start_status,
+    input logic     [FRAME_CNT_W-1:0] start_frames,
+    input logic     [LAYER_CNT_W-1:0] start_layers,
     input logic                     cpl_valid,
     input logic                     cpl_ready,
     input logic     [  JSLOT_W-1:0] cpl_jslot,
@@ -35,7 +37,13 @@ module bnp_sched_sva
     input logic     [  JSLOT_W-1:0] free_jslot,
     input logic     [JOB_SLOTS-1:0] slot_busy,
 
+    // Containment
+    input logic [TENANTS-1:0] abort,
+
     // Units and descriptor table
+    input logic                             cmd_valid,
+    input step_cmd_t                        cmd,
+    input logic [STEP_UNITS-1:0]            done_error,
     input logic [ STEP_TAGS-1:0]            tag_busy,
     input logic [STEP_UNITS-1:0]            cmd_ready,
     input logic [STEP_UNITS-1:0]            done_valid,
@@ -47,9 +55,37 @@ module bnp_sched_sva
     input logic                             desc_rd_data_valid
 );
 
+  // A tag more than LAG_LIMIT behind V, or more than one step charge ahead, may have wrapped
+  localparam logic [VTIME_W-1:0] LAG_LIMIT = VTIME_W'(1) << (VTIME_W - 2);
+  localparam logic [VTIME_W-1:0] STEP_LIMIT = VTIME_W'(1) << (CHARGE_W + RWEIGHT_W);
+
+  // Step bookkeeping, from the unit interfaces alone
+  logic [STEP_TAGS-1:0] step_busy;
+  logic [STEP_TAGS-1:0][STEP_UNITS-1:0] step_owed;
+  logic [STEP_TAGS-1:0] step_error;
+  logic [STEP_TAGS-1:0][JSLOT_W-1:0] step_jslot;
+  logic [STEP_TAGS-1:0][LAYER_W-1:0] step_layer;
+  logic [STEP_TAGS-1:0][FRAME_W-1:0] step_frame;
+
+  // Job bookkeeping
+  logic [JOB_SLOTS-1:0] job_owned;
+  logic [JOB_SLOTS-1:0] job_live;
+  logic [JOB_SLOTS-1:0][FRAME_CNT_W-1:0] job_frame_count;
+  logic [JOB_SLOTS-1:0][LAYER_CNT_W-1:0] job_layer_count;
+  logic [JOB_SLOTS-1:0][MAX_LAYERS-1:0][MAX_FRAMES-1:0] done_map;
+  logic [JOB_SLOTS-1:0][MAX_LAYERS-1:0][MAX_FRAMES-1:0] sent_map;
+  logic [JSLOT_W-1:0] cmd_jslot;
+  logic [STEP_TAGS-1:0] freed_busy;
+
+  // Wait bookkeeping
+  logic [TENANTS-1:0] tag_near;
+  logic [TENANTS-1:0] entry;
+  logic [TENANTS-1:0] waiting;
   logic [TENANTS-1:0] tracking;
   logic [TENANTS-1:0] grace_used;
   logic [TENANTS-1:0][TENANTS-1:0] served;
+  logic [TENANTS-1:0] overtaken;
+
   logic [STEP_TAGS-1:0] tag_busy_prev;
   logic [JOB_SLOTS-1:0] slot_busy_prev;
 
@@ -61,6 +97,109 @@ module bnp_sched_sva
   function automatic logic vtime_before(input logic [VTIME_W-1:0] a, input logic [VTIME_W-1:0] b);
     return a[VTIME_W-1] ^ b[VTIME_W-1] ^ (a[VTIME_W-2:0] < b[VTIME_W-2:0]);
   endfunction
+
+  assign cmd_jslot = job_slot(cmd.tenant, cmd.slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_busy <= '0;
+      step_owed <= '0;
+      step_error <= '0;
+      step_jslot <= '0;
+      step_layer <= '0;
+      step_frame <= '0;
+      job_owned <= '0;
+      job_live <= '0;
+      job_frame_count <= '0;
+      job_layer_count <= '0;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        done_map[j] <= '0;
+        sent_map[j] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < STEP_TAGS; k++) begin
+        logic [STEP_UNITS-1:0] reports;
+        logic error_now;
+        reports = '0;
+        error_now = 1'b0;
+        for (int u = 0; u < STEP_UNITS; u++) begin
+          if (done_valid[u] && (done_tag[u] == TAG_W'(k))) begin
+            reports[u] = 1'b1;
+            error_now = error_now || done_error[u];
+          end
+        end
+        if (step_busy[k]) begin
+          step_owed[k] <= step_owed[k] & ~reports;
+          step_error[k] <= step_error[k] || error_now;
+          if ((step_owed[k] & ~reports) == '0) begin
+            step_busy[k] <= 1'b0;
+            if (!step_error[k] && !error_now) begin
+              done_map[step_jslot[k]][step_layer[k]][step_frame[k]] <= 1'b1;
+            end
+          end
+          if (error_now) begin
+            job_live[step_jslot[k]] <= 1'b0;
+          end
+        end
+      end
+      if (cmd_valid) begin
+        step_busy[cmd.tag] <= 1'b1;
+        step_owed[cmd.tag] <= '1;
+        step_error[cmd.tag] <= 1'b0;
+        step_jslot[cmd.tag] <= cmd_jslot;
+        step_layer[cmd.tag] <= cmd.layer;
+        step_frame[cmd.tag] <= cmd.frame;
+        sent_map[cmd_jslot][cmd.layer][cmd.frame] <= 1'b1;
+      end
+      if (free_valid) begin
+        job_owned[free_jslot] <= 1'b0;
+      end
+      if (start_accept) begin
+        job_owned[start_jslot] <= 1'b1;
+        job_live[start_jslot] <= start_status == ST_OK;
+        job_frame_count[start_jslot] <= start_frames;
+        job_layer_count[start_jslot] <= start_layers;
+        done_map[start_jslot] <= '0;
+        sent_map[start_jslot] <= '0;
+      end
+    end
+  end
+
+  // A step goes out only for a live job of a tenant not aborted, within the job's
+  // layers and frames, after (l-1,t) and (l,t-1) are done, once, on a free tag
+  a_board_live :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |->
+      job_owned[cmd_jslot] && job_live[cmd_jslot] && !abort[cmd.tenant]);
+
+  a_board_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |->
+      (LAYER_CNT_W'(cmd.layer) < job_layer_count[cmd_jslot])
+      && (FRAME_CNT_W'(cmd.frame) < job_frame_count[cmd_jslot]));
+
+  a_board_below :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |->
+      (cmd.layer == '0) || done_map[cmd_jslot][cmd.layer-1][cmd.frame]);
+
+  a_board_before :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |->
+      (cmd.frame == '0) || done_map[cmd_jslot][cmd.layer][cmd.frame-1]);
+
+  a_board_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |->
+      !sent_map[cmd_jslot][cmd.layer][cmd.frame]);
+
+  a_board_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !step_busy[cmd.tag]);
+
+  // A slot goes back to the fetcher with none of its steps in flight
+  always_comb begin
+    for (int k = 0; k < STEP_TAGS; k++) begin
+      freed_busy[k] = free_valid && step_busy[k] && (step_jslot[k] == free_jslot);
+    end
+  end
+
+  a_board_free :
+  assert property (@(posedge clk) disable iff (!rst_n) freed_busy == '0);
 
   // Wavefront rule on the board as it stands at dispatch
   a_wavefront :
@@ -79,9 +218,23 @@ module bnp_sched_sva
       dispatch_start, virtual_time
   ));
 
-  // Wait bound. A tenant that becomes a candidate without debt (F not above V)
-  // is tracked. The first dispatch of another tenant after that may be the step
-  // already on its way; after it, every other tenant is dispatched at most once.
+  // Wait bound. A tenant waits from the first cycle in which it is a candidate
+  // without debt, and while no finish tag lags V by LAG_LIMIT or more. The first
+  // dispatch of another tenant after that may have been picked before; after it,
+  // every other tenant is dispatched at most once.
+  always_comb begin
+    for (int t = 0; t < TENANTS; t++) begin
+      tag_near[t] = ((finish_tag[t] - virtual_time) < STEP_LIMIT)
+          || ((virtual_time - finish_tag[t]) < LAG_LIMIT);
+    end
+    for (int t = 0; t < TENANTS; t++) begin
+      entry[t] = ((virtual_time - finish_tag[t]) < LAG_LIMIT) && (&tag_near);
+      waiting[t] = candidate[t] && (tracking[t] || entry[t]);
+      overtaken[t] = cmd_valid && waiting[t] && grace_used[t] && (cmd.tenant != TENANT_W'(t))
+          && served[t][cmd.tenant];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tracking <= '0;
@@ -89,29 +242,25 @@ module bnp_sched_sva
       served <= '0;
     end else begin
       for (int t = 0; t < TENANTS; t++) begin
-        if (!candidate[t] || (dispatch && (dispatch_tenant == TENANT_W'(t)))) begin
+        if (!waiting[t] || (cmd_valid && (cmd.tenant == TENANT_W'(t)))) begin
           tracking[t] <= 1'b0;
           grace_used[t] <= 1'b0;
           served[t] <= '0;
-        end else if (!tracking[t]) begin
-          tracking[t] <= !vtime_before(virtual_time, finish_tag[t]);
-        end else if (dispatch) begin
-          if (!grace_used[t]) begin
+        end else begin
+          tracking[t] <= 1'b1;
+          if (cmd_valid) begin
             grace_used[t] <= 1'b1;
-          end else begin
-            served[t][dispatch_tenant] <= 1'b1;
+            if (grace_used[t]) begin
+              served[t][cmd.tenant] <= 1'b1;
+            end
           end
         end
       end
     end
   end
 
-  for (genvar t = 0; t < TENANTS; t++) begin : g_wait
-    a_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        dispatch && tracking[t] && grace_used[t] && candidate[t]
-        && (dispatch_tenant != TENANT_W'(t)) |-> !served[t][dispatch_tenant]);
-  end
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) overtaken == '0);
 
   // Step handshake
   a_cmd_ready :
@@ -156,7 +305,6 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .clk(clk),
     .rst_n(rst_n),
     .dispatch(dispatch),
-    .dispatch_tenant(dispatch_tenant),
     .dispatch_jslot(dispatch_jslot),
     .dispatch_layer(dispatch_layer),
     .dispatch_frame(dispatch_frame),
@@ -172,6 +320,9 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .virtual_time(virtual_time),
     .start_accept(start_accept),
     .start_jslot(start_jslot),
+    .start_status(job.start_status),
+    .start_frames(job.start_info.frames),
+    .start_layers(job.start_info.layers),
     .cpl_valid(cpl_valid_q),
     .cpl_ready(cpl.ready),
     .cpl_jslot(cpl_jslot_q),
@@ -179,6 +330,17 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .free_valid(free_valid_q),
     .free_jslot(free_jslot_q),
     .slot_busy(dmactl.slot_busy),
+    .abort(ctrl.abort),
+    .cmd_valid(step_opbuf.cmd_valid),
+    .cmd(step_opbuf.cmd),
+    .done_error({
+      step_state.done_status != ST_OK,
+      step_cell.done_status != ST_OK,
+      step_act.done_status != ST_OK,
+      step_mac.done_status != ST_OK,
+      step_wdec.done_status != ST_OK,
+      step_opbuf.done_status != ST_OK
+    }),
     .tag_busy(tag_busy),
     .cmd_ready({
       step_state.cmd_ready,

@@ -9,7 +9,7 @@ prove: depth 14
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
-cover: depth 64
+cover: depth 40
 multiclock off
 
 [engines]

@@ -1,34 +1,0 @@
-[tasks]
-bmc
-
-[options]
-bmc: mode bmc
-bmc: depth 24
-multiclock off
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -D BNP_PNR --top sched_formal_top bnp_pkg.sv bnp_step_if.sv bnp_job_if.sv bnp_cpl_if.sv bnp_desc_if.sv bnp_dmactl_if.sv bnp_ctrl_if.sv bnp_cnt_if.sv bnp_cfg_if.sv bnp_ram_1r1w.sv bnp_sched_board.sv bnp_sched_fair.sv bnp_sched_step.sv bnp_sched_wait.sv bnp_sched.sv bnp_sched_formal.sv tb_sched_lint.sv sched_formal_top.sv
-prep -top sched_formal_top
-
-[files]
-../../../../rtl/bnp_pkg.sv
-../../../../rtl/bnp_step_if.sv
-../../../../rtl/bnp_job_if.sv
-../../../../rtl/bnp_cpl_if.sv
-../../../../rtl/bnp_desc_if.sv
-../../../../rtl/bnp_dmactl_if.sv
-../../../../rtl/bnp_ctrl_if.sv
-../../../../rtl/bnp_cnt_if.sv
-../../../../rtl/bnp_cfg_if.sv
-../../../../rtl/bnp_ram_1r1w.sv
-../../../../rtl/bnp_sched_board.sv
-../../../../rtl/bnp_sched_fair.sv
-../../../../rtl/bnp_sched_step.sv
-../../../../rtl/bnp_sched_wait.sv
-../../../../rtl/bnp_sched.sv
-../../../../rtl/bnp_sched_formal.sv
-../lint/tb_sched_lint.sv
-sched_formal_top.sv
