@@ -253,6 +253,19 @@ module bnp_sched_formal
     end
   end
 
+  // A slot goes back to the fetcher with none of its steps in flight
+  always_comb begin
+    for (int k = 0; k < STEP_TAGS; k++) begin
+      freed_busy[k] = free_valid && step_busy[k] && (step_jslot[k] == free_jslot);
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      board_free: assert (freed_busy == '0);
+    end
+  end
+
   // Wait bound
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
@@ -399,19 +412,6 @@ module bnp_sched_formal
       board_reach: cover (cmd_valid && (cmd.layer != '0) && (cmd.frame != '0));
       wait_reach_grace: cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & ~grace_used)));
       wait_reach_turn: cover (cmd_valid && (|(waiting & (TENANTS'(1) << cmd.tenant) & grace_used)));
-    end
-  end
-
-  // A slot goes back to the fetcher with none of its steps in flight
-  always_comb begin
-    for (int k = 0; k < STEP_TAGS; k++) begin
-      freed_busy[k] = free_valid && step_busy[k] && (step_jslot[k] == free_jslot);
-    end
-  end
-
-  always @(*) begin
-    if (rst_n) begin
-      board_free: assert (freed_busy == '0);
     end
   end
 

@@ -1,20 +1,17 @@
+# Wavefront rule of the tenant scheduler, by k-induction at the proof size
 [tasks]
-prove
-bmc
+prove: default
 cover
 
 [options]
 prove: mode prove
 prove: depth 12
-bmc: mode bmc
-bmc: depth 30
 cover: mode cover
-cover: depth 64
+cover: depth 40
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

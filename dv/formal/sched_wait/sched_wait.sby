@@ -1,20 +1,17 @@
+# Wait bound of the tenant scheduler, by k-induction at the proof size
 [tasks]
-prove
-bmc
+prove: default
 cover
 
 [options]
 prove: mode prove
 prove: depth 14
-bmc: mode bmc
-bmc: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 32
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
