@@ -6,25 +6,25 @@ module bnp_sched_formal
     input logic rst_n,
 
     // Fetcher
-    input logic                   start_valid,
-    input logic                   start_accept,
-    input logic [    JSLOT_W-1:0] start_jslot,
-    input status_e                start_status,
-    input logic [FRAME_CNT_W-1:0] start_frames,
-    input logic [LAYER_CNT_W-1:0] start_layers,
-    input logic                   free_valid,
-    input logic [    JSLOT_W-1:0] free_jslot,
+    input logic                      start_valid,
+    input logic                      start_accept,
+    input logic    [    JSLOT_W-1:0] start_jslot,
+    input status_e                   start_status,
+    input logic    [FRAME_CNT_W-1:0] start_frames,
+    input logic    [LAYER_CNT_W-1:0] start_layers,
+    input logic                      free_valid,
+    input logic    [    JSLOT_W-1:0] free_jslot,
 
     // Containment
     input logic [TENANTS-1:0] abort,
     input logic [TENANTS-1:0] clear,
 
     // Step commands and reports
-    input logic                             cmd_valid,
-    input step_cmd_t                        cmd,
-    input logic      [STEP_UNITS-1:0]       done_valid,
+    input logic                                  cmd_valid,
+    input step_cmd_t                             cmd,
+    input logic      [STEP_UNITS-1:0]            done_valid,
     input logic      [STEP_UNITS-1:0][TAG_W-1:0] done_tag,
-    input logic      [STEP_UNITS-1:0]       done_error,
+    input logic      [STEP_UNITS-1:0]            done_error,
 
     // Descriptor table
     input logic desc_rd_valid,
@@ -54,10 +54,10 @@ module bnp_sched_formal
     input logic                                                   cpl_valid,
     input logic [  JSLOT_W-1:0]                                   cpl_jslot,
     input logic [STEP_TAGS-1:0]                                   tag_busy,
-    input logic [STEP_TAGS-1:0][   JSLOT_W-1:0]                   tag_jslot,
-    input logic [STEP_TAGS-1:0][   LAYER_W-1:0]                   tag_layer,
-    input logic [STEP_TAGS-1:0][   FRAME_W-1:0]                   tag_frame,
-    input logic [STEP_TAGS-1:0][STEP_UNITS-1:0]                   tag_reported,
+    input logic [STEP_TAGS-1:0][    JSLOT_W-1:0]                  tag_jslot,
+    input logic [STEP_TAGS-1:0][    LAYER_W-1:0]                  tag_layer,
+    input logic [STEP_TAGS-1:0][    FRAME_W-1:0]                  tag_frame,
+    input logic [STEP_TAGS-1:0][ STEP_UNITS-1:0]                  tag_reported,
     input logic [STEP_TAGS-1:0]                                   tag_failed,
     input logic [STEP_TAGS-1:0]                                   tag_note,
     input logic                                                   staged_valid,
@@ -132,16 +132,16 @@ module bnp_sched_formal
       for (int k = 0; k < STEP_TAGS; k++) begin
         logic [STEP_UNITS-1:0] reports;
         logic error_now;
-        reports = '0;
+        reports   = '0;
         error_now = 1'b0;
         for (int u = 0; u < STEP_UNITS; u++) begin
           if (done_valid[u] && (done_tag[u] == TAG_W'(k))) begin
             reports[u] = 1'b1;
-            error_now = error_now || done_error[u];
+            error_now  = error_now || done_error[u];
           end
         end
         if (step_busy[k]) begin
-          step_owed[k] <= step_owed[k] & ~reports;
+          step_owed[k]  <= step_owed[k] & ~reports;
           step_error[k] <= step_error[k] || error_now;
           if ((step_owed[k] & ~reports) == '0) begin
             step_busy[k] <= 1'b0;
@@ -187,7 +187,7 @@ module bnp_sched_formal
           || ((virtual_time - finish_tag[t]) < LAG_LIMIT);
     end
     for (int t = 0; t < TENANTS; t++) begin
-      entry[t] = ((virtual_time - finish_tag[t]) < LAG_LIMIT) && (&tag_near);
+      entry[t]   = ((virtual_time - finish_tag[t]) < LAG_LIMIT) && (&tag_near);
       waiting[t] = candidate[t] && (tracking[t] || entry[t]);
     end
   end
@@ -243,13 +243,14 @@ module bnp_sched_formal
   // Wavefront rule
   always @(*) begin
     if (rst_n && cmd_valid) begin
-      board_live: assert (job_owned[cmd_jslot] && job_live[cmd_jslot] && !abort[cmd.tenant]);
-      board_bounds: assert ((LAYER_CNT_W'(cmd.layer) < job_layer_count[cmd_jslot])
+      board_live : assert (job_owned[cmd_jslot] && job_live[cmd_jslot] && !abort[cmd.tenant]);
+      board_bounds :
+      assert ((LAYER_CNT_W'(cmd.layer) < job_layer_count[cmd_jslot])
           && (FRAME_CNT_W'(cmd.frame) < job_frame_count[cmd_jslot]));
-      board_below: assert ((cmd.layer == '0) || done_map[cmd_jslot][cmd.layer-1][cmd.frame]);
-      board_before: assert ((cmd.frame == '0) || done_map[cmd_jslot][cmd.layer][cmd.frame-1]);
-      board_once: assert (!sent_map[cmd_jslot][cmd.layer][cmd.frame]);
-      board_tag: assert (!step_busy[cmd.tag]);
+      board_below : assert ((cmd.layer == '0) || done_map[cmd_jslot][cmd.layer-1][cmd.frame]);
+      board_before : assert ((cmd.frame == '0) || done_map[cmd_jslot][cmd.layer][cmd.frame-1]);
+      board_once : assert (!sent_map[cmd_jslot][cmd.layer][cmd.frame]);
+      board_tag : assert (!step_busy[cmd.tag]);
     end
   end
 
@@ -262,7 +263,7 @@ module bnp_sched_formal
 
   always @(*) begin
     if (rst_n) begin
-      board_free: assert (freed_busy == '0);
+      board_free : assert (freed_busy == '0);
     end
   end
 
@@ -276,7 +277,7 @@ module bnp_sched_formal
 
   always @(*) begin
     if (rst_n) begin
-      wait_bound: assert (overtaken == '0);
+      wait_bound : assert (overtaken == '0);
     end
   end
 
@@ -344,13 +345,14 @@ module bnp_sched_formal
 
   always @(*) begin
     if (rst_n) begin
-      board_tags: assert ((&tag_ok) && (&tag_apart));
-      board_slots: assert (&slot_ok);
-      jobs_owned: assert (&slot_owned);
-      board_layers: assert (&layer_ok);
-      staged_command: assert (!staged_valid || staged_match);
+      board_tags : assert ((&tag_ok) && (&tag_apart));
+      board_slots : assert (&slot_ok);
+      jobs_owned : assert (&slot_owned);
+      board_layers : assert (&layer_ok);
+      staged_command : assert (!staged_valid || staged_match);
       if (dispatch) begin
-        board_ready: assert (slot_valid[dispatch_jslot]
+        board_ready :
+        assert (slot_valid[dispatch_jslot]
             && (LAYER_CNT_W'(dispatch_layer) < job_layers[dispatch_jslot])
             && !in_flight[dispatch_jslot][dispatch_layer]
             && (frames_done[dispatch_jslot][dispatch_layer] == FRAME_CNT_W'(dispatch_frame))
@@ -371,6 +373,18 @@ module bnp_sched_formal
   endfunction
 
   logic [TENANTS-1:0] wait_ok;
+  logic staged_ok;
+  logic build_ok;
+
+  always_comb begin
+    logic [VTIME_W-1:0] staged_tag_start;
+    logic [VTIME_W-1:0] build_tag_start;
+    staged_tag_start = start_of(finish_tag[staged_tenant]);
+    build_tag_start = start_of(finish_tag[build_tenant]);
+    staged_ok = job_owned[{staged_tenant, staged_slot}] && (dispatch_start == staged_tag_start)
+        && ((dispatch_finish - dispatch_start) < STEP_LIMIT);
+    build_ok = job_owned[{build_tenant, build_slot}] && (build_start == build_tag_start);
+  end
 
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
@@ -394,24 +408,23 @@ module bnp_sched_formal
 
   always @(*) begin
     if (rst_n) begin
-      wait_tags: assert (&wait_ok);
-      wait_staged: assert (!staged_valid || (job_owned[job_slot(staged_tenant, staged_slot)]
-          && (dispatch_start == start_of(finish_tag[staged_tenant]))
-          && ((dispatch_finish - dispatch_start) < STEP_LIMIT)));
-      wait_build: assert (!build_valid || (job_owned[job_slot(build_tenant, build_slot)]
-          && (build_start == start_of(finish_tag[build_tenant]))));
+      wait_tags : assert (&wait_ok);
+      wait_staged : assert (!staged_valid || staged_ok);
+      wait_build : assert (!build_valid || build_ok);
     end
   end
 
   // Reachability
   always @(*) begin
     if (rst_n) begin
-      board_reach_first: cover (cmd_valid);
-      board_reach_upper: cover (cmd_valid && (cmd.layer != '0));
-      board_reach_later: cover (cmd_valid && (cmd.frame != '0));
-      board_reach: cover (cmd_valid && (cmd.layer != '0) && (cmd.frame != '0));
-      wait_reach_grace: cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & ~grace_used)));
-      wait_reach_turn: cover (cmd_valid && (|(waiting & (TENANTS'(1) << cmd.tenant) & grace_used)));
+      board_reach_first : cover (cmd_valid);
+      board_reach_upper : cover (cmd_valid && (cmd.layer != '0));
+      board_reach_later : cover (cmd_valid && (cmd.frame != '0));
+      board_reach : cover (cmd_valid && (cmd.layer != '0) && (cmd.frame != '0));
+      wait_reach_grace :
+      cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & ~grace_used)));
+      wait_reach_turn :
+      cover (cmd_valid && (|(waiting & (TENANTS'(1) << cmd.tenant) & grace_used)));
     end
   end
 

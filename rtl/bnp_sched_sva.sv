@@ -29,30 +29,30 @@ module bnp_sched_sva
     input status_e                    start_status,
     input logic     [FRAME_CNT_W-1:0] start_frames,
     input logic     [LAYER_CNT_W-1:0] start_layers,
-    input logic                     cpl_valid,
-    input logic                     cpl_ready,
-    input logic     [  JSLOT_W-1:0] cpl_jslot,
-    input cpl_rec_t                 cpl_rec,
-    input logic                     free_valid,
-    input logic     [  JSLOT_W-1:0] free_jslot,
-    input logic     [JOB_SLOTS-1:0] slot_busy,
+    input logic                       cpl_valid,
+    input logic                       cpl_ready,
+    input logic     [    JSLOT_W-1:0] cpl_jslot,
+    input cpl_rec_t                   cpl_rec,
+    input logic                       free_valid,
+    input logic     [    JSLOT_W-1:0] free_jslot,
+    input logic     [  JOB_SLOTS-1:0] slot_busy,
 
     // Containment
     input logic [TENANTS-1:0] abort,
 
     // Units and descriptor table
-    input logic                             cmd_valid,
-    input step_cmd_t                        cmd,
-    input logic [STEP_UNITS-1:0]            done_error,
-    input logic [ STEP_TAGS-1:0]            tag_busy,
-    input logic [STEP_UNITS-1:0]            cmd_ready,
-    input logic [STEP_UNITS-1:0]            done_valid,
-    input logic [STEP_UNITS-1:0][TAG_W-1:0] done_tag,
-    input logic                             kill_valid,
-    input logic [     TAG_W-1:0]            kill_tag,
-    input logic                             desc_rd_valid,
-    input logic                             desc_rd_ready,
-    input logic                             desc_rd_data_valid
+    input logic                                  cmd_valid,
+    input step_cmd_t                             cmd,
+    input logic      [STEP_UNITS-1:0]            done_error,
+    input logic      [ STEP_TAGS-1:0]            tag_busy,
+    input logic      [STEP_UNITS-1:0]            cmd_ready,
+    input logic      [STEP_UNITS-1:0]            done_valid,
+    input logic      [STEP_UNITS-1:0][TAG_W-1:0] done_tag,
+    input logic                                  kill_valid,
+    input logic      [     TAG_W-1:0]            kill_tag,
+    input logic                                  desc_rd_valid,
+    input logic                                  desc_rd_ready,
+    input logic                                  desc_rd_data_valid
 );
 
   // A tag more than LAG_LIMIT behind V, or more than one step charge ahead, may have wrapped
@@ -120,16 +120,16 @@ module bnp_sched_sva
       for (int k = 0; k < STEP_TAGS; k++) begin
         logic [STEP_UNITS-1:0] reports;
         logic error_now;
-        reports = '0;
+        reports   = '0;
         error_now = 1'b0;
         for (int u = 0; u < STEP_UNITS; u++) begin
           if (done_valid[u] && (done_tag[u] == TAG_W'(k))) begin
             reports[u] = 1'b1;
-            error_now = error_now || done_error[u];
+            error_now  = error_now || done_error[u];
           end
         end
         if (step_busy[k]) begin
-          step_owed[k] <= step_owed[k] & ~reports;
+          step_owed[k]  <= step_owed[k] & ~reports;
           step_error[k] <= step_error[k] || error_now;
           if ((step_owed[k] & ~reports) == '0) begin
             step_busy[k] <= 1'b0;

@@ -6,13 +6,13 @@ module tb_sched_formal
     input logic rst_n,
 
     // Fetcher
-    input logic                start_valid,
-    input logic [TENANT_W-1:0] start_tenant,
-    input logic [  SLOT_W-1:0] start_slot,
-    input job_info_t           start_info,
-    input status_e             start_status,
-    input field_e              start_field,
-    input logic [ LAYER_W-1:0] start_layer,
+    input logic                     start_valid,
+    input logic      [TENANT_W-1:0] start_tenant,
+    input logic      [  SLOT_W-1:0] start_slot,
+    input job_info_t                start_info,
+    input status_e                  start_status,
+    input field_e                   start_field,
+    input logic      [ LAYER_W-1:0] start_layer,
 
     // Descriptor table
     input logic         rd_ready,
