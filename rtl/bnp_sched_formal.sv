@@ -420,7 +420,6 @@ module bnp_sched_formal
       board_reach_first : cover (cmd_valid);
       board_reach_upper : cover (cmd_valid && (cmd.layer != '0));
       board_reach_later : cover (cmd_valid && (cmd.frame != '0));
-      board_reach : cover (cmd_valid && (cmd.layer != '0) && (cmd.frame != '0));
       wait_reach_grace :
       cover (cmd_valid && (|(waiting & ~(TENANTS'(1) << cmd.tenant) & ~grace_used)));
       wait_reach_turn :

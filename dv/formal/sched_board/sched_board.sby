@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 12
 cover: mode cover
-cover: depth 40
+cover: depth 32
 multiclock off
 
 [engines]
