@@ -100,3 +100,26 @@ REGRESS_JOBS ?= 2
 .PHONY: regress
 regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
+
+# Gate-level run of the pnr-size synthesized netlist in Icarus, every flop and macro starting
+# unknown; outside CI. GATE_NETLIST names another netlist. Without either, the flow's
+# synthesis of the pnr build runs first. gate-rtl runs the same bench on the RTL in Verilator.
+GATE_RESULTS = $(PNR_WORK)/results/asap7/bnp_pnr/base
+GATE_NETLIST ?=
+
+.PHONY: gate gate-rtl
+gate:
+	@netlist="$(GATE_NETLIST)"; \
+	for name in 1_synth.v 1_2_yosys.v; do \
+	  [ -z "$$netlist" ] && [ -f "$(GATE_RESULTS)/$$name" ] && netlist=$(GATE_RESULTS)/$$name; \
+	done; \
+	if [ -z "$$netlist" ]; then \
+	  test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
+	  $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) synth || exit 1; \
+	  netlist=$(GATE_RESULTS)/1_2_yosys.v; \
+	fi; \
+	echo "gate: netlist $$netlist"; \
+	dv/gate/run_gate netlist $(abspath $(BUILD)/gate) "$$netlist"
+
+gate-rtl:
+	@dv/gate/run_gate rtl $(abspath $(BUILD)/gate_rtl)
