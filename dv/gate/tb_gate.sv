@@ -170,8 +170,8 @@ module tb_gate;
     if (cycle == RESET_CYCLES - 1) begin
       rst_n <= 1'b1;
       axi_rst_n <= 1'b1;
+      checking <= 1'b1;
     end
-    if (cycle == RESET_CYCLES - 1) checking <= 1'b1;
     if (cycle >= watchdog) $fatal(1, "FAIL: watchdog expired at cycle %0d", cycle);
   end
 
