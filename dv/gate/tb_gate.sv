@@ -173,6 +173,10 @@ module tb_gate;
       checking <= 1'b1;
     end
     if (cycle >= watchdog) $fatal(1, "FAIL: watchdog expired at cycle %0d", cycle);
+    if (cycle % 100 == 0) begin
+      $display("cycle %0d", cycle);
+      $fflush;
+    end
   end
 
   // Every control output known at every edge from the release edge on
