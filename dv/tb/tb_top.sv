@@ -3,6 +3,8 @@ module tb_top;
   `include "bnp_top_bench.svh"
   `include "bnp_top_tasks.svh"
 
+  bnp_top_cov cov ();
+
   // Test bodies
   `include "accuracy/test_accuracy.svh"
   `include "accuracy_full/test_accuracy_full.svh"
@@ -11,6 +13,7 @@ module tb_top;
   `include "bucket_limit/test_bucket_limit.svh"
   `include "corner/test_corner.svh"
   `include "cpl_ring_full/test_cpl_ring_full.svh"
+  `include "desc_fields/test_desc_fields.svh"
   `include "doorbell_regs/test_doorbell_regs.svh"
   `include "fairness/test_fairness.svh"
   `include "formats/test_formats.svh"
@@ -25,6 +28,7 @@ module tb_top;
   `include "ref_step/test_ref_step.svh"
   `include "reset_writes/test_reset_writes.svh"
   `include "slverr_ordering/test_slverr_ordering.svh"
+  `include "step_phases/test_step_phases.svh"
   `include "tenant_ctrl/test_tenant_ctrl.svh"
   `include "two_tenants/test_two_tenants.svh"
 
@@ -45,6 +49,7 @@ module tb_top;
         "bucket_limit",
         "corner",
         "cpl_ring_full",
+        "desc_fields",
         "doorbell_regs",
         "fairness",
         "formats",
@@ -59,6 +64,7 @@ module tb_top;
         "ref_step",
         "reset_writes",
         "slverr_ordering",
+        "step_phases",
         "tenant_ctrl",
         "two_tenants"
         })) $fatal(1, "no test named %s", test);
@@ -73,6 +79,7 @@ module tb_top;
   initial if (chosen("bucket_limit")) bucket_limit.test_bucket_limit();
   initial if (chosen("corner")) corner.test_corner();
   initial if (chosen("cpl_ring_full")) cpl_ring_full.test_cpl_ring_full();
+  initial if (chosen("desc_fields")) desc_fields.test_desc_fields();
   initial if (chosen("doorbell_regs")) doorbell_regs.test_doorbell_regs();
   initial if (chosen("fairness")) fairness.test_fairness();
   initial if (chosen("formats")) formats.test_formats();
@@ -87,6 +94,7 @@ module tb_top;
   initial if (chosen("ref_step")) ref_step.test_ref_step();
   initial if (chosen("reset_writes")) reset_writes.test_reset_writes();
   initial if (chosen("slverr_ordering")) slverr_ordering.test_slverr_ordering();
+  initial if (chosen("step_phases")) step_phases.test_step_phases();
   initial if (chosen("tenant_ctrl")) tenant_ctrl.test_tenant_ctrl();
   initial if (chosen("two_tenants")) two_tenants.test_two_tenants();
 endmodule

@@ -1,0 +1,245 @@
+// Resets, aborts and write errors in each phase of a running step, pnr build
+if (1) begin : step_phases
+  localparam int SUBJECT = 0;
+  localparam int OTHER = 1;
+  localparam int HOLD = 12;
+  localparam int MEMORY_HOLD = 2_500;
+  localparam longint LIMIT = 400_000;
+
+  // Step phases as bnp_top_cov numbers them
+  localparam int IDLE = 0;
+  localparam int DISPATCHED = 1;
+  localparam int WEIGHTS = 2;
+  localparam int WRITEBACK = 3;
+  string phase_names[4] = '{"idle", "dispatched", "weights", "writeback"};
+
+  // Jobs of each tenant used so far, in case order
+  int used[2] = '{0, 0};
+
+  // Places the tenant's next unused descriptor at its ring tail and rings the doorbell
+  task automatic post_next(int tenant, output int index);
+    int size = list.tenants[list.find_tenant(tenant)].dring_size;
+    index = job_index(tenant, used[tenant]);
+    used[tenant]++;
+    place_descriptor(index, tenant, tail[tenant]);
+    ring_doorbell(tenant, (tail[tenant] + 1) % size);
+  endtask
+
+  // Idle waits for the gap between the two steps of a job, which the subject's bucket stretches
+  task automatic wait_phase(int phase, longint dispatches_before);
+    longint start = cycle;
+    while (!(int'(cov.phase_now(SUBJECT)) == phase && (phase != IDLE || cov.dispatches > dispatches_before))) begin
+      @(negedge clk);
+      if (cycle - start > LIMIT) $fatal(1, "subject never reached the %s phase", phase_names[phase]);
+    end
+  endtask
+
+  task automatic clean_run();
+    int index;
+    post_next(SUBJECT, index);
+    expect_plain(index);
+    wait_record(job_id_of(index), 16'h1 << SUBJECT, LIMIT);
+  endtask
+
+  // A tenant's records are taken until its ring is empty
+  task automatic settle(int tenant);
+    logic [31:0] value;
+    wait_cycles(2_000);
+    read_tenant(tenant, "CRING_PROD", value);
+    if (int'(value) != consumed[tenant]) take_records(tenant);
+  endtask
+
+  task automatic setup_subject();
+    setup_tenant(list.tenants[list.find_tenant(SUBJECT)]);
+    lite.reg_write(regs("BUCKET_DEPTH", SUBJECT), 32'd1_024);
+    lite.reg_write(regs("BUCKET_RATE", SUBJECT), 32'd1_024 | regs("BUCKET_LIMIT_EN"));
+  endtask
+
+  task automatic setup_both();
+    setup_subject();
+    setup_tenant(list.tenants[list.find_tenant(OTHER)]);
+  endtask
+
+  // Both block resets clear every register, so the rings start again at index zero
+  task automatic block_reset(bit with_memory);
+    rst_n = 0;
+    if (with_memory) axi_rst_n = 0;
+    repeat (HOLD) @(negedge clk);
+    rst_n = 1;
+    axi_rst_n = 1;
+    foreach (tail[tenant]) begin
+      tail[tenant] = 0;
+      consumed[tenant] = 0;
+    end
+    setup_both();
+  endtask
+
+  // A job with a burst in flight at the memory-side reset ends with a bus error in its own
+  // layer and frame; one without may run to the end
+  task automatic memory_reset(int index);
+    int unsigned job_id = job_id_of(index);
+    bit had_traffic = bursts_open(SUBJECT) > 0;
+    cpl_t got;
+    axi_rst_n = 0;
+    wait_cycles(MEMORY_HOLD);
+    axi_rst_n = 1;
+    wait_record(job_id, 16'h1 << SUBJECT, LIMIT);
+    got = got_records[job_id];
+    if (got.status == ST_OK && !had_traffic) begin
+      expect_plain(index);
+    end else begin
+      cpl_t want;
+      want.job_id = job_id;
+      want.status = ST_BUS;
+      want.field = 0;
+      want.layer = 0;
+      want.frame = got.frame;
+      check(got.frame < 2, $sformatf("job %0h failed at frame %0d of 2", job_id, got.frame));
+      want_records[job_id] = want;
+      lite.reg_write(tenant_reg(SUBJECT, "ERR_STATUS"), regs("ERR_JOB_ERROR"));
+    end
+  endtask
+
+  task automatic tenant_reset();
+    logic [31:0] value;
+    longint start = cycle;
+    lite.reg_write(regs("RESET"), 32'h1 << SUBJECT);
+    do begin
+      lite.reg_read(regs("IN_RESET"), value);
+      if (cycle - start > LIMIT) $fatal(1, "IN_RESET never cleared");
+    end while (value[SUBJECT]);
+    tail[SUBJECT] = 0;
+    consumed[SUBJECT] = 0;
+    lite.reg_write(tenant_reg(SUBJECT, "INT_ENABLE"), regs("INT_CPL") | regs("INT_ERR"));
+  endtask
+
+  // The aborted job ends with status 5 at layer and frame 0, unless it ended first
+  task automatic abort(int index);
+    int unsigned job_id = job_id_of(index);
+    cpl_t got;
+    lite.reg_write(regs("ABORT"), 32'h1 << SUBJECT);
+    poll_register(regs("HALTED"), 32'h1 << SUBJECT, 32'h1 << SUBJECT, LIMIT, "HALTED");
+    wait_record(job_id, 16'h1 << SUBJECT, LIMIT);
+    got = got_records[job_id];
+    if (got.status == ST_OK) begin
+      expect_plain(index);
+    end else begin
+      cpl_t want;
+      want.job_id = job_id;
+      want.status = ST_ABORTED;
+      want.field = 0;
+      want.layer = 0;
+      want.frame = 0;
+      want_records[job_id] = want;
+      lite.reg_write(tenant_reg(SUBJECT, "ERR_STATUS"), regs("ERR_JOB_ERROR"));
+    end
+    lite.reg_write(regs("ABORT"), 0);
+  endtask
+
+  // One reset kind in one phase of a subject job, then a clean job of the subject
+  task automatic reset_in_phase(string kind, int phase);
+    int index;
+    longint dispatches_before = cov.dispatches;
+    post_next(SUBJECT, index);
+    wait_phase(phase, dispatches_before);
+    $display("%s in the %s phase at cycle %0d", kind, phase_names[phase], cycle);
+    case (kind)
+      "block": block_reset(0);
+      "both": block_reset(1);
+      "memory": memory_reset(index);
+      "tenant": tenant_reset();
+      default: abort(index);
+    endcase
+    clean_run();
+  endtask
+
+  // The subject's own output write draws SLVERR, so the error arrives while its step writes back
+  task automatic state_write_error();
+    int index;
+    int unsigned job_id;
+    addr_t output_ptr;
+    cpl_t want;
+    post_next(SUBJECT, index);
+    job_id = job_id_of(index);
+    output_ptr = model.read_job(list.jobs[index].desc).output_ptr;
+    mem.add_error_range(output_ptr, output_ptr + 64 * 32 - 1, 1, 2'b10);
+    wait_record(job_id, 16'h1 << SUBJECT, LIMIT);
+    mem.error_ranges.delete();
+    want.job_id = job_id;
+    want.status = ST_BUS;
+    want.field = 0;
+    want.layer = 0;
+    want.frame = 0;
+    want_records[job_id] = want;
+    lite.reg_write(tenant_reg(SUBJECT, "ERR_STATUS"), regs("ERR_JOB_ERROR"));
+    clean_run();
+  endtask
+
+  // The other tenant's completion write is held, then answered with SLVERR while the subject's
+  // step is in the given phase. The producer index still moves and CPL_WRITE sets.
+  task automatic completion_write_error(int phase);
+    int other;
+    int subject;
+    int info = list.find_tenant(OTHER);
+    addr_t ring = list.tenants[info].cring;
+    addr_t ring_end = ring + addr_t'(16 * list.tenants[info].cring_size) - 1;
+    longint start = cycle;
+    longint dispatches_before;
+    logic [31:0] value;
+    mem.hold_first = ring;
+    mem.hold_last = ring_end;
+    mem.hold_writes = 1;
+    mem.add_error_range(ring, ring_end, 1, 2'b10);
+    post_next(OTHER, other);
+    while (mem.response_queue[COMPLETION_ID].size() == 0) begin
+      @(negedge clk);
+      if (cycle - start > LIMIT) $fatal(1, "no completion write of tenant %0d", OTHER);
+    end
+    void'(model.run_job(list.jobs[other].desc));
+    if (phase != IDLE) begin
+      dispatches_before = cov.dispatches;
+      post_next(SUBJECT, subject);
+      expect_plain(subject);
+      wait_phase(phase, dispatches_before);
+    end
+    $display("completion write error in the %s phase at cycle %0d", phase_names[phase], cycle);
+    mem.hold_writes = 0;
+    poll_register(tenant_reg(OTHER, "CRING_PROD"), 32'hFFFF, 32'((consumed[OTHER] + 1) % list.tenants[info].cring_size),
+                  LIMIT, "producer after a failed completion write");
+    read_tenant(OTHER, "ERR_STATUS", value);
+    check(value == regs("ERR_CPL_WRITE"), $sformatf("ERR_STATUS of tenant %0d reads %h", OTHER, value));
+    mem.error_ranges.delete();
+    consumed[OTHER] = (consumed[OTHER] + 1) % list.tenants[info].cring_size;
+    lite.reg_write(tenant_reg(OTHER, "CRING_CONS"), 32'(consumed[OTHER]));
+    lite.reg_write(tenant_reg(OTHER, "ERR_STATUS"), regs("ERR_CPL_WRITE"));
+    lite.reg_write(tenant_reg(OTHER, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
+    if (phase != IDLE) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
+  endtask
+
+  task automatic test_step_phases();
+    string kinds[5] = '{"block", "both", "memory", "tenant", "abort"};
+    watchdog_limit = 8_000_000;
+    settings_from_plusargs();
+    load_case("step_phases");
+    mem.latency_min = 150;
+    mem.latency_max = 250;
+    mem.write_latency_min = 200;
+    mem.write_latency_max = 300;
+    mem.backpressure_pct = 0;
+    reset_block();
+    check_identity();
+    irq_mon.allowed = (16'h1 << SUBJECT) | (16'h1 << OTHER);
+    setup_both();
+    clean_run();
+
+    foreach (kinds[kind]) begin
+      for (int phase = IDLE; phase <= WRITEBACK; phase++) reset_in_phase(kinds[kind], phase);
+    end
+    state_write_error();
+    for (int phase = IDLE; phase <= WRITEBACK; phase++) completion_write_error(phase);
+
+    settle(SUBJECT);
+    check_outcome('0);
+    finish("step_phases");
+  endtask
+end
