@@ -355,9 +355,15 @@ module bnp_top_cov;
     end
   end
 
+  // Hits by kind and phase, for tests that repeat a stimulus until its bin is reached
+  int fault_hits[5][4];
+  int reset_hits[5][4];
+
   // Faults against the phase of the oldest step in flight, before this edge's updates
   function automatic void sample_fault(int kind);
-    fault = kind * 4 + int'(phase_now());
+    step_phase_e phase = phase_now();
+    fault = kind * 4 + int'(phase);
+    fault_hits[kind][phase]++;
     fault_cov.sample();
   endfunction
 
@@ -384,6 +390,7 @@ module bnp_top_cov;
   function automatic void sample_reset(reset_kind_e kind, int tenant);
     reset_kind = kind;
     reset_phase = phase_now(tenant);
+    reset_hits[kind][reset_phase]++;
     reset_cov.sample();
   endfunction
 

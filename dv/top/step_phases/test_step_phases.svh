@@ -1,4 +1,4 @@
-// Resets, aborts and write errors in each phase of a running step, pnr build
+// Resets, aborts and faults in each phase of a running step, pnr build
 if (1) begin : step_phases
   localparam int SUBJECT = 0;
   localparam int OTHER = 1;
@@ -13,16 +13,69 @@ if (1) begin : step_phases
   localparam int WRITEBACK = 3;
   string phase_names[4] = '{"idle", "dispatched", "weights", "writeback"};
 
-  // Jobs of each tenant used so far, in case order
-  int used[2] = '{0, 0};
+  // Fault kinds as bnp_top_cov numbers them
+  localparam int READ_ERROR = 0;
+  localparam int WRITE_ERROR = 1;
+  localparam int DENIAL = 2;
+  localparam int ROW_FAULT = 3;
+  localparam int FIELD_ERROR = 4;
+  string fault_names[5] = '{"read error", "write error", "denial", "row fault", "field error"};
 
-  // Places the tenant's next unused descriptor at its ring tail and rings the doorbell
+  // Jobs of the other tenant
+  localparam int OTHER_CLEAN = 0;
+  localparam int OTHER_FRAMES = 1;
+  localparam int OTHER_ROW = 2;
+
+  // Subject jobs used so far, in case order
+  int used = 0;
+  byte unsigned other_desc[3][64];
+
+  // Places the subject's next unused descriptor at its ring tail and rings the doorbell
   task automatic post_next(int tenant, output int index);
     int size = list.tenants[list.find_tenant(tenant)].dring_size;
-    index = job_index(tenant, used[tenant]);
-    used[tenant]++;
+    index = job_index(tenant, used);
+    used++;
     place_descriptor(index, tenant, tail[tenant]);
     ring_doorbell(tenant, (tail[tenant] + 1) % size);
+  endtask
+
+  // The other tenant's jobs are posted again and again from copies taken at the start, and its
+  // records are read here, because the job id repeats and is zero when a descriptor read fails
+  task automatic post_other(int job, output addr_t desc);
+    int info = list.find_tenant(OTHER);
+    desc = list.tenants[info].dring + addr_t'(64 * tail[OTHER]);
+    for (int offset = 0; offset < 64; offset++) begin
+      mem.image.set_byte(desc + addr_t'(offset), other_desc[job][offset]);
+      expected_image.set_byte(desc + addr_t'(offset), other_desc[job][offset]);
+    end
+    ring_doorbell(OTHER, (tail[OTHER] + 1) % list.tenants[info].dring_size);
+  endtask
+
+  task automatic take_other(cpl_t want, bit written);
+    int info = list.find_tenant(OTHER);
+    int size = list.tenants[info].cring_size;
+    addr_t base = list.tenants[info].cring + addr_t'(16 * consumed[OTHER]);
+    logic [31:0] value;
+    logic [31:0] want_errors = written ? (want.status != ST_OK ? regs("ERR_JOB_ERROR") : 0) : regs("ERR_CPL_WRITE");
+    poll_register(tenant_reg(OTHER, "CRING_PROD"), 32'hFFFF, 32'((consumed[OTHER] + 1) % size), LIMIT,
+                  "producer of the other tenant");
+    if (written) begin
+      cpl_t got;
+      got.job_id = int'(mem.image.read_le(base, 4));
+      got.status = int'(mem.image.read_le(base + 4, 1));
+      got.field = int'(mem.image.read_le(base + 5, 1));
+      got.layer = int'(mem.image.read_le(base + 6, 1));
+      got.frame = int'(mem.image.read_le(base + 7, 1));
+      check(got == want, $sformatf("other tenant completed %0h %0d/%0h/%0d/%0d, expected %0h %0d/%0h/%0d/%0d",
+                                   got.job_id, got.status, got.field, got.layer, got.frame, want.job_id, want.status,
+                                   want.field, want.layer, want.frame));
+    end
+    read_tenant(OTHER, "ERR_STATUS", value);
+    check(value == want_errors, $sformatf("ERR_STATUS of tenant %0d reads %h, expected %h", OTHER, value, want_errors));
+    consumed[OTHER] = (consumed[OTHER] + 1) % size;
+    lite.reg_write(tenant_reg(OTHER, "CRING_CONS"), 32'(consumed[OTHER]));
+    lite.reg_write(tenant_reg(OTHER, "ERR_STATUS"), 32'h1F);
+    lite.reg_write(tenant_reg(OTHER, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
   endtask
 
   // Idle waits for the gap between the two steps of a job, which the subject's bucket stretches
@@ -49,10 +102,19 @@ if (1) begin : step_phases
     if (int'(value) != consumed[tenant]) take_records(tenant);
   endtask
 
+  // The bucket stretches the idle time between the two steps of a subject job to thousands of
+  // cycles, so a reset can be placed there
+  bit limited = 1;
+
   task automatic setup_subject();
     setup_tenant(list.tenants[list.find_tenant(SUBJECT)]);
+    limit_subject(limited);
+  endtask
+
+  task automatic limit_subject(bit enable);
+    limited = enable;
     lite.reg_write(regs("BUCKET_DEPTH", SUBJECT), 32'd1_024);
-    lite.reg_write(regs("BUCKET_RATE", SUBJECT), 32'd1_024 | regs("BUCKET_LIMIT_EN"));
+    lite.reg_write(regs("BUCKET_RATE", SUBJECT), 32'd1_024 | (enable ? regs("BUCKET_LIMIT_EN") : 0));
   endtask
 
   task automatic setup_both();
@@ -60,13 +122,23 @@ if (1) begin : step_phases
     setup_tenant(list.tenants[list.find_tenant(OTHER)]);
   endtask
 
-  // Both block resets clear every register, so the rings start again at index zero
+  // Both block resets clear every register, so the rings start again at index zero. A register
+  // access presented during the reset must wait for the release edge and then complete.
   task automatic block_reset(bit with_memory);
+    logic [31:0] value;
+    logic [1:0] resp;
     rst_n = 0;
     if (with_memory) axi_rst_n = 0;
-    repeat (HOLD) @(negedge clk);
+    repeat (HOLD - 3) @(negedge clk);
+    fork
+      if (with_memory) lite.read(17'(regs("QUANTUM")), value, resp, 1);
+      else lite.write(17'(regs("QUANTUM")), 32'd2_000, resp, 4'hF, 1);
+    join_none
+    repeat (3) @(negedge clk);
     rst_n = 1;
     axi_rst_n = 1;
+    wait fork;
+    check(resp == 2'b00, $sformatf("register access held by the reset answered %0d", resp));
     foreach (tail[tenant]) begin
       tail[tenant] = 0;
       consumed[tenant] = 0;
@@ -178,24 +250,24 @@ if (1) begin : step_phases
   // The other tenant's completion write is held, then answered with SLVERR while the subject's
   // step is in the given phase. The producer index still moves and CPL_WRITE sets.
   task automatic completion_write_error(int phase);
-    int other;
-    int subject;
+    int subject = -1;
     int info = list.find_tenant(OTHER);
     addr_t ring = list.tenants[info].cring;
     addr_t ring_end = ring + addr_t'(16 * list.tenants[info].cring_size) - 1;
+    addr_t desc;
     longint start = cycle;
     longint dispatches_before;
-    logic [31:0] value;
+    cpl_t none;
     mem.hold_first = ring;
     mem.hold_last = ring_end;
     mem.hold_writes = 1;
     mem.add_error_range(ring, ring_end, 1, 2'b10);
-    post_next(OTHER, other);
+    post_other(OTHER_CLEAN, desc);
     while (mem.response_queue[COMPLETION_ID].size() == 0) begin
       @(negedge clk);
       if (cycle - start > LIMIT) $fatal(1, "no completion write of tenant %0d", OTHER);
     end
-    void'(model.run_job(list.jobs[other].desc));
+    void'(model.run_job(desc));
     if (phase != IDLE) begin
       dispatches_before = cov.dispatches;
       post_next(SUBJECT, subject);
@@ -204,16 +276,60 @@ if (1) begin : step_phases
     end
     $display("completion write error in the %s phase at cycle %0d", phase_names[phase], cycle);
     mem.hold_writes = 0;
-    poll_register(tenant_reg(OTHER, "CRING_PROD"), 32'hFFFF, 32'((consumed[OTHER] + 1) % list.tenants[info].cring_size),
-                  LIMIT, "producer after a failed completion write");
-    read_tenant(OTHER, "ERR_STATUS", value);
-    check(value == regs("ERR_CPL_WRITE"), $sformatf("ERR_STATUS of tenant %0d reads %h", OTHER, value));
+    take_other(none, 0);
     mem.error_ranges.delete();
-    consumed[OTHER] = (consumed[OTHER] + 1) % list.tenants[info].cring_size;
-    lite.reg_write(tenant_reg(OTHER, "CRING_CONS"), 32'(consumed[OTHER]));
-    lite.reg_write(tenant_reg(OTHER, "ERR_STATUS"), regs("ERR_CPL_WRITE"));
-    lite.reg_write(tenant_reg(OTHER, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
-    if (phase != IDLE) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
+    if (subject >= 0) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
+  endtask
+
+  // A fault of the other tenant, posted a growing delay after a subject job, until it lands in
+  // the given phase of the subject's step. Idle needs no subject job.
+  task automatic other_fault(int kind, int phase);
+    int info = list.find_tenant(OTHER);
+    for (int delay = 0; delay <= 4_000 && cov.fault_hits[kind][phase] == 0; delay += 40) begin
+      int subject = -1;
+      addr_t desc;
+      cpl_t want;
+      if (phase != IDLE) begin
+        post_next(SUBJECT, subject);
+        expect_plain(subject);
+        wait_cycles(delay);
+      end
+      want.job_id = 0;
+      want.status = ST_OK;
+      want.field = 0;
+      want.layer = 0;
+      want.frame = 0;
+      case (kind)
+        READ_ERROR: begin
+          addr_t slot = list.tenants[info].dring + addr_t'(64 * tail[OTHER]);
+          mem.add_error_range(slot, slot + 63, 0, 2'b10);
+          post_other(OTHER_CLEAN, desc);
+          want.status = ST_BUS;
+        end
+        DENIAL: begin
+          addr_t base = list.tenants[info].dring + addr_t'(64 * list.tenants[info].dring_size);
+          lite.reg_write(regs("WIN_BASE_LO", OTHER, 0), 32'(base) & 32'hFFFF_FFC0);
+          post_other(OTHER_CLEAN, desc);
+          want.status = ST_WINDOW;
+        end
+        ROW_FAULT: begin
+          post_other(OTHER_ROW, desc);
+          want = model.run_job(desc);
+        end
+        default: begin
+          post_other(OTHER_FRAMES, desc);
+          want = model.run_job(desc);
+        end
+      endcase
+      take_other(want, 1);
+      mem.error_ranges.delete();
+      if (kind == DENIAL) begin
+        lite.reg_write(regs("WIN_BASE_LO", OTHER, 0), 32'(list.tenants[info].window_base) & 32'hFFFF_FFC0);
+      end
+      if (subject >= 0) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
+      if (phase == IDLE) break;
+    end
+    $display("%s in the %s phase: %0d hits", fault_names[kind], phase_names[phase], cov.fault_hits[kind][phase]);
   endtask
 
   task automatic test_step_phases();
@@ -226,20 +342,38 @@ if (1) begin : step_phases
     mem.write_latency_min = 200;
     mem.write_latency_max = 300;
     mem.backpressure_pct = 0;
+    foreach (other_desc[job]) begin
+      addr_t desc = list.jobs[job_index(OTHER, job)].desc;
+      foreach (other_desc[job][offset]) other_desc[job][offset] = mem.image.get_byte(desc + addr_t'(offset));
+    end
     reset_block();
     check_identity();
     irq_mon.allowed = (16'h1 << SUBJECT) | (16'h1 << OTHER);
     setup_both();
     clean_run();
 
+    // Resets and aborts, each in every phase
     foreach (kinds[kind]) begin
       for (int phase = IDLE; phase <= WRITEBACK; phase++) reset_in_phase(kinds[kind], phase);
     end
+
+    // Write errors: the subject's own output, then the other tenant's completion record
     state_write_error();
     for (int phase = IDLE; phase <= WRITEBACK; phase++) completion_write_error(phase);
 
+    // Faults of the other tenant against the subject's phases, with the subject's bucket off
+    limit_subject(0);
+    for (int phase = IDLE; phase <= WRITEBACK; phase++) begin
+      other_fault(READ_ERROR, phase);
+      other_fault(DENIAL, phase);
+      other_fault(FIELD_ERROR, phase);
+    end
+    other_fault(ROW_FAULT, WEIGHTS);
+    other_fault(ROW_FAULT, WRITEBACK);
+
     settle(SUBJECT);
     check_outcome('0);
+    check(mem.protocol_errors == 0, "AXI4 protocol errors");
     finish("step_phases");
   endtask
 end
