@@ -246,10 +246,10 @@ module bnp_top_cov;
 
   // Steps in flight by tag. A weight beat belongs to the oldest step the decoder has not
   // reported, because the decoder reports in command order and its beats return in order.
-  logic [STEP_TAGS-1:0] live;
-  logic [STEP_TAGS-1:0] weights_seen;
-  logic [STEP_TAGS-1:0] decoder_done;
-  logic [STEP_TAGS-1:0][STEP_UNITS-1:0] reported;
+  logic [STEP_TAGS-1:0] live = '0;
+  logic [STEP_TAGS-1:0] weights_seen = '0;
+  logic [STEP_TAGS-1:0] decoder_done = '0;
+  logic [STEP_TAGS-1:0][STEP_UNITS-1:0] reported = '0;
   logic [STEP_TAGS-1:0][TENANT_W-1:0] step_tenant;
   longint step_order[STEP_TAGS];
   longint dispatches = 0;
@@ -280,41 +280,48 @@ module bnp_top_cov;
     return oldest;
   endfunction
 
-  function automatic void note_done(logic valid, logic [TAG_W-1:0] tag, step_unit_e unit);
-    if (valid) reported[tag][unit] = 1'b1;
-  endfunction
-
+  // Every sampler reads the state as it stood before the edge, so the tracker updates it with
+  // nonblocking assignments
   always @(posedge tb_top.clk) begin
+    automatic logic [STEP_TAGS-1:0] live_next = live;
+    automatic logic [STEP_TAGS-1:0] weights_next = weights_seen;
+    automatic logic [STEP_TAGS-1:0] decoder_next = decoder_done;
+    automatic logic [STEP_TAGS-1:0][STEP_UNITS-1:0] reported_next = reported;
+    automatic logic [STEP_UNITS-1:0] done_valid;
+    automatic logic [STEP_UNITS-1:0][TAG_W-1:0] done_tag;
+    done_valid = {tb_top.dut.step_state.done_valid, tb_top.dut.step_cell.done_valid, tb_top.dut.step_act.done_valid,
+                  tb_top.dut.step_mac.done_valid, tb_top.dut.step_wdec.done_valid, tb_top.dut.step_opbuf.done_valid};
+    done_tag = {tb_top.dut.step_state.done_tag, tb_top.dut.step_cell.done_tag, tb_top.dut.step_act.done_tag,
+                tb_top.dut.step_mac.done_tag, tb_top.dut.step_wdec.done_tag, tb_top.dut.step_opbuf.done_tag};
     if (!tb_top.rst_n) begin
-      live = '0;
-      weights_seen = '0;
-      decoder_done = '0;
-      reported = '0;
+      live_next = '0;
     end else begin
       if (tb_top.dut.wgt_rd.beat_valid) begin
         automatic int tag = first_undecoded();
-        if (tag >= 0) weights_seen[tag] = 1'b1;
+        if (tag >= 0) weights_next[tag] = 1'b1;
       end
-      if (tb_top.dut.step_wdec.done_valid) decoder_done[tb_top.dut.step_wdec.done_tag] = 1'b1;
-      note_done(tb_top.dut.step_opbuf.done_valid, tb_top.dut.step_opbuf.done_tag, U_OPBUF);
-      note_done(tb_top.dut.step_wdec.done_valid, tb_top.dut.step_wdec.done_tag, U_WDEC);
-      note_done(tb_top.dut.step_mac.done_valid, tb_top.dut.step_mac.done_tag, U_MAC);
-      note_done(tb_top.dut.step_act.done_valid, tb_top.dut.step_act.done_tag, U_ACT);
-      note_done(tb_top.dut.step_cell.done_valid, tb_top.dut.step_cell.done_tag, U_CELL);
-      note_done(tb_top.dut.step_state.done_valid, tb_top.dut.step_state.done_tag, U_STATE);
+      if (done_valid[U_WDEC]) decoder_next[done_tag[U_WDEC]] = 1'b1;
+      for (int unit = 0; unit < STEP_UNITS; unit++) begin
+        if (done_valid[unit]) reported_next[done_tag[unit]][unit] = 1'b1;
+      end
       for (int tag = 0; tag < STEP_TAGS; tag++) begin
-        if (live[tag] && &reported[tag]) live[tag] = 1'b0;
+        if (live_next[tag] && &reported_next[tag]) live_next[tag] = 1'b0;
       end
       if (tb_top.dut.step_wdec.cmd_valid && tb_top.dut.step_wdec.cmd_ready) begin
         automatic step_cmd_t cmd = tb_top.dut.step_wdec.cmd;
-        live[cmd.tag] = 1'b1;
-        weights_seen[cmd.tag] = 1'b0;
-        decoder_done[cmd.tag] = 1'b0;
-        reported[cmd.tag] = '0;
-        step_tenant[cmd.tag] = cmd.tenant;
-        step_order[cmd.tag] = dispatches++;
+        live_next[cmd.tag] = 1'b1;
+        weights_next[cmd.tag] = 1'b0;
+        decoder_next[cmd.tag] = 1'b0;
+        reported_next[cmd.tag] = '0;
+        step_tenant[cmd.tag] <= cmd.tenant;
+        step_order[cmd.tag] <= dispatches;
+        dispatches <= dispatches + 1;
       end
     end
+    live <= live_next;
+    weights_seen <= weights_next;
+    decoder_done <= decoder_next;
+    reported <= reported_next;
   end
 
   // Layer, format and K of every dispatched step

@@ -281,17 +281,69 @@ if (1) begin : step_phases
     if (subject >= 0) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
   endtask
 
-  // A fault of the other tenant, posted a growing delay after a subject job, until it lands in
-  // the given phase of the subject's step. Idle needs no subject job.
+  // A fault of the other tenant, aimed at a phase of a subject step from the times measured on
+  // earlier attempts: the other tenant's doorbell to its fault, and the subject's doorbell to
+  // the phase. A fault alone (idle, or a row fault in its own step) needs no subject job.
+  longint fault_lead[5] = '{0, 0, 0, 0, 0};
+  longint phase_entry[4] = '{-1, -1, -1, -1};
+  int offsets[8] = '{20, 60, 0, 100, 40, 150, 10, 200};
+
+  function automatic int faults_seen(int kind);
+    int total = 0;
+    for (int phase = IDLE; phase <= WRITEBACK; phase++) total += cov.fault_hits[kind][phase];
+    return total;
+  endfunction
+
+  // Times seen by the watchers of one attempt
+  longint entry_seen;
+  longint lead_seen;
+
+  task automatic watch_phase(int phase, longint from);
+    longint start = cycle;
+    while (cycle - start < 20_000) begin
+      if (int'(cov.phase_now(SUBJECT)) == phase) begin
+        entry_seen = cycle - from;
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic watch_fault(int kind, int seen_before, longint from);
+    longint start = cycle;
+    while (cycle - start < 20_000) begin
+      if (faults_seen(kind) != seen_before) begin
+        lead_seen = cycle - from;
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic post_subject(output int subject, output longint posted);
+    post_next(SUBJECT, subject);
+    expect_plain(subject);
+    posted = cycle;
+  endtask
+
   task automatic other_fault(int kind, int phase);
     int info = list.find_tenant(OTHER);
-    for (int delay = 0; delay <= 4_000 && cov.fault_hits[kind][phase] == 0; delay += 40) begin
+    bit alone = phase == IDLE || (kind == ROW_FAULT && phase == WEIGHTS);
+    for (int attempt = 0; attempt < 8 && cov.fault_hits[kind][phase] == 0; attempt++) begin
       int subject = -1;
+      int seen_before = faults_seen(kind);
+      longint delay = alone || phase_entry[phase] < 0 ? 0 : phase_entry[phase] + offsets[attempt] - fault_lead[kind];
+      longint subject_at = -1;
+      longint other_at;
       addr_t desc;
       cpl_t want;
-      if (phase != IDLE) begin
-        post_next(SUBJECT, subject);
-        expect_plain(subject);
+      entry_seen = -1;
+      lead_seen = -1;
+      if (!alone && delay >= 0) begin
+        post_subject(subject, subject_at);
+        fork
+          watch_phase(phase, subject_at);
+        join_none
         wait_cycles(delay);
       end
       want.job_id = 0;
@@ -299,37 +351,48 @@ if (1) begin : step_phases
       want.field = 0;
       want.layer = 0;
       want.frame = 0;
-      case (kind)
-        READ_ERROR: begin
-          addr_t slot = list.tenants[info].dring + addr_t'(64 * tail[OTHER]);
-          mem.add_error_range(slot, slot + 63, 0, 2'b10);
-          post_other(OTHER_CLEAN, desc);
-          want.status = ST_BUS;
-        end
-        DENIAL: begin
-          addr_t base = list.tenants[info].dring + addr_t'(64 * list.tenants[info].dring_size);
-          lite.reg_write(regs("WIN_BASE_LO", OTHER, 0), 32'(base) & 32'hFFFF_FFC0);
-          post_other(OTHER_CLEAN, desc);
-          want.status = ST_WINDOW;
-        end
-        ROW_FAULT: begin
-          post_other(OTHER_ROW, desc);
-          want = model.run_job(desc);
-        end
-        default: begin
-          post_other(OTHER_FRAMES, desc);
-          want = model.run_job(desc);
-        end
-      endcase
+      if (kind == READ_ERROR) begin
+        addr_t slot = list.tenants[info].dring + addr_t'(64 * tail[OTHER]);
+        mem.add_error_range(slot, slot + 63, 0, 2'b10);
+        want.status = ST_BUS;
+      end else if (kind == DENIAL) begin
+        addr_t base = list.tenants[info].dring + addr_t'(64 * list.tenants[info].dring_size);
+        lite.reg_write(regs("WIN_BASE_LO", OTHER, 0), 32'(base) & 32'hFFFF_FFC0);
+        want.status = ST_WINDOW;
+      end
+      other_at = cycle;
+      post_other(kind == ROW_FAULT ? OTHER_ROW : kind == FIELD_ERROR ? OTHER_FRAMES : OTHER_CLEAN, desc);
+      fork
+        watch_fault(kind, seen_before, other_at);
+      join_none
+      if (kind == ROW_FAULT || kind == FIELD_ERROR) want = model.run_job(desc);
+      if (kind == ROW_FAULT) begin
+        job_t job = model.read_job(desc);
+        range_t span;
+        span.first = job.output_ptr;
+        span.last = job.scratch_ptr;
+        skip_ranges.push_back(span);
+      end
+      if (!alone && delay < 0) begin
+        wait_cycles(-delay);
+        post_subject(subject, subject_at);
+        fork
+          watch_phase(phase, subject_at);
+        join_none
+      end
       take_other(want, 1);
       mem.error_ranges.delete();
       if (kind == DENIAL) begin
         lite.reg_write(regs("WIN_BASE_LO", OTHER, 0), 32'(list.tenants[info].window_base) & 32'hFFFF_FFC0);
       end
       if (subject >= 0) wait_record(job_id_of(subject), 16'h1 << SUBJECT, LIMIT);
-      if (phase == IDLE) break;
+      wait fork;
+      if (lead_seen >= 0) fault_lead[kind] = lead_seen;
+      if (entry_seen >= 0) phase_entry[phase] = entry_seen;
+      $display("%s aimed at the %s phase with delay %0d: lead %0d, entry %0d, %0d hits", fault_names[kind],
+               phase_names[phase], delay, lead_seen, entry_seen, cov.fault_hits[kind][phase]);
+      if (alone) break;
     end
-    $display("%s in the %s phase: %0d hits", fault_names[kind], phase_names[phase], cov.fault_hits[kind][phase]);
   endtask
 
   task automatic test_step_phases();
@@ -361,8 +424,13 @@ if (1) begin : step_phases
     state_write_error();
     for (int phase = IDLE; phase <= WRITEBACK; phase++) completion_write_error(phase);
 
-    // Faults of the other tenant against the subject's phases, with the subject's bucket off
+    // Faults of the other tenant against the subject's phases, with the subject's bucket off and
+    // a fixed latency, so one attempt predicts the next
     limit_subject(0);
+    mem.latency_min = 200;
+    mem.latency_max = 200;
+    mem.write_latency_min = 300;
+    mem.write_latency_max = 300;
     for (int phase = IDLE; phase <= WRITEBACK; phase++) begin
       other_fault(READ_ERROR, phase);
       other_fault(DENIAL, phase);
