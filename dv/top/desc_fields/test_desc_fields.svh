@@ -46,6 +46,7 @@ if (1) begin : desc_fields
     mem.latency_min = 1;
     mem.latency_max = 100;
     mem.backpressure_pct = 20;
+    lite.backpressure_max = 12;
     reset_block();
     check_identity();
     irq_mon.allowed = 16'h1 << TENANT;

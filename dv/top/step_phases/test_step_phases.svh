@@ -395,6 +395,34 @@ if (1) begin : step_phases
     end
   endtask
 
+  // Both tenants' jobs at once under heavy back-pressure, so the DMA holds its client ports
+  task automatic stalls();
+    int subject[3];
+    int info = list.find_tenant(OTHER);
+    int size = list.tenants[list.find_tenant(SUBJECT)].dring_size;
+    addr_t desc;
+    cpl_t want;
+    mem.latency_min = 1;
+    mem.latency_max = 40;
+    mem.write_latency_min = -1;
+    mem.write_latency_max = -1;
+    mem.backpressure_pct = 90;
+    lite.backpressure_max = 12;
+    foreach (subject[job]) begin
+      subject[job] = job_index(SUBJECT, used);
+      used++;
+      place_descriptor(subject[job], SUBJECT, (tail[SUBJECT] + job) % size);
+      expect_plain(subject[job]);
+    end
+    ring_doorbell(SUBJECT, (tail[SUBJECT] + 3) % size);
+    post_other(OTHER_CLEAN, desc);
+    want = model.run_job(desc);
+    take_other(want, 1);
+    foreach (subject[job]) wait_record(job_id_of(subject[job]), 16'h1 << SUBJECT, LIMIT);
+    mem.backpressure_pct = 0;
+    lite.backpressure_max = 3;
+  endtask
+
   task automatic test_step_phases();
     string kinds[5] = '{"block", "both", "memory", "tenant", "abort"};
     watchdog_limit = 8_000_000;
@@ -438,6 +466,7 @@ if (1) begin : step_phases
     end
     other_fault(ROW_FAULT, WEIGHTS);
     other_fault(ROW_FAULT, WRITEBACK);
+    stalls();
 
     settle(SUBJECT);
     check_outcome('0);
