@@ -30,6 +30,8 @@ module tb_state;
     int records;
     longint served;
     int late_writes;
+    bit take_kill;
+    longint kill_due;
   } step_t;
 
   typedef struct {
@@ -100,6 +102,7 @@ module tb_state;
   int sink_pct;
   bit gappy_steps;
   bit big_steps;
+  bit take_kills;
 
   // Scoreboard
   step_t steps[MAX_STEPS];
@@ -116,6 +119,8 @@ module tb_state;
   int ok_steps;
   int aborted_steps;
   int failed_steps;
+  int take_kills_seen;
+  int taken_step[longint];
 
   function automatic logic [15:0] cell_value(longint c_addr, int cell_no, int s);
     longint a;
@@ -415,6 +420,13 @@ module tb_state;
     st.records = 0;
     st.served = -1;
     st.late_writes = 0;
+    st.take_kill = take_kills;
+    st.kill_due = -1;
+    if (take_kills) begin
+      st.ltype = LT_FC;
+      st.proj = 0;
+      st.kill_at = -1;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -453,6 +465,15 @@ module tb_state;
           if (steps[id].writes_open != 0) begin
             fail($sformatf("step %0d done with %0d writes unanswered", id, steps[id].writes_open));
           end
+          // A column taken at edge X is held inside through the next cycle, and the report
+          // at edge D was decided in the cycle before edge D - 1.
+          if (taken_step.exists(cycle - 2) && taken_step[cycle-2] == id) begin
+            fail($sformatf("step %0d reported while its column taken at %0d was still inside",
+                           id, cycle - 2));
+          end
+          if (steps[id].take_kill && want == ST_ABORTED) begin
+            take_kills_seen++;
+          end
           if (want == ST_OK) begin
             ok_steps++;
             if (steps[id].ltype != LT_FC && steps[id].cells_seen != steps[id].cells) begin
@@ -488,8 +509,9 @@ module tb_state;
       for (int i = 0; i < sched_queue.size(); i++) begin
         int id;
         id = sched_queue[i];
-        if (steps[id].kill_at >= 0 && steps[id].killed < 0 &&
-            cycle >= steps[id].sent + steps[id].kill_at) begin
+        if ((steps[id].kill_at >= 0 && steps[id].killed < 0 &&
+             cycle >= steps[id].sent + steps[id].kill_at) ||
+            (steps[id].take_kill && cycle == steps[id].kill_due)) begin
           step.kill_valid <= 1'b1;
           step.kill_tag   <= steps[id].tag;
           steps[id].killed = cycle;
@@ -510,6 +532,9 @@ module tb_state;
           make_step(st, step_count);
           st.tag = TAG_W'(tag);
           st.sent = cycle + 1;
+          if (st.take_kill) begin
+            st.kill_due = st.sent + 4;
+          end
           steps[step_count] = st;
           tag_busy[tag] = 1'b1;
           step.cmd_valid <= 1'b1;
@@ -690,20 +715,23 @@ module tb_state;
       col_number = 0;
     end else begin
       if (col.valid && col.ready) begin
+        taken_step[cycle] = pending_col.id;
         if (steps[pending_col.id].done < 0) begin
           expect_column();
         end
         col.valid <= 1'b0;
       end
       if (!col.valid || col.ready) begin
-        while (col_queue.size() != 0 && step_dead(
-            col_queue[0]
-        )) begin
+        while (col_queue.size() != 0 && step_dead(col_queue[0]) &&
+               cycle != steps[col_queue[0]].kill_due) begin
           void'(col_queue.pop_front());
           col_index  = 0;
           col_number = 0;
         end
-        if (col_queue.size() != 0 && $urandom_range(99) < col_pct) begin
+        // A step killed on intake offers its first column in its kill cycle
+        if (col_queue.size() != 0 && ($urandom_range(99) < col_pct ||
+                                      cycle == steps[col_queue[0]].kill_due) &&
+            (!steps[col_queue[0]].take_kill || cycle == steps[col_queue[0]].kill_due)) begin
           int id;
           int total;
           bit gate_cell;
@@ -830,6 +858,18 @@ module tb_state;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     run_steps(30);
+
+    // Kills in the cycle a step's first column is taken, one step at a time, so the
+    // column in the merge stage is all that is left of the step
+    set_knobs(70, 70, 4, 80, 0, 0, 0);
+    take_kills = 1;
+    repeat (12) begin
+      run_steps(1);
+    end
+    take_kills = 0;
+    if (take_kills_seen != 12) begin
+      fail($sformatf("%0d of 12 steps killed on intake reported aborted", take_kills_seen));
+    end
 
     if (ok_steps < 100 || aborted_steps == 0 || failed_steps < 4 || full_bursts < 50 ||
         chunks_checked < 1000) begin
