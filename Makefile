@@ -100,3 +100,11 @@ REGRESS_JOBS ?= 2
 .PHONY: regress
 regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
+
+# Proofs of dv/formal, FORMAL_JOBS at a time, each within FORMAL_LIMIT seconds
+FORMAL_JOBS ?= 2
+FORMAL_LIMIT ?= 1200
+
+.PHONY: formal
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_LIMIT=$(FORMAL_LIMIT) dv/formal/run $(BUILD)
