@@ -1,6 +1,7 @@
 // Bound checks of the DMA: AXI4 master rules, resets, limits, quiet period
 module bnp_dma_sva
   import bnp_pkg::*;
+  import bnp_dma_window_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -31,8 +32,36 @@ module bnp_dma_sva
     input logic [WR_CLIENTS-1:0] wr_grant,
     input logic [   TENANTS-1:0] tenant_flush,
     input logic [  TENANT_W-1:0] ar_tenant,
-    input logic [  TENANT_W-1:0] aw_tenant
+    input logic [  TENANT_W-1:0] aw_tenant,
+
+    // window bounds of the head bursts that may be granted
+    input logic [RD_CLIENTS-1:0][GHOST_W-1:0] rd_ghost,
+    input logic [WR_CLIENTS-1:0][GHOST_W-1:0] wr_ghost,
+    input logic                               aw_client
 );
+
+  // The bus stage keeps an address through a block reset, and so do these
+  logic [GHOST_W-1:0] ar_ghost;
+  logic [GHOST_W-1:0] aw_ghost;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (rst_n && rd_grant[c]) begin
+        ar_ghost <= rd_ghost[c];
+      end
+    end
+    if (rst_n && aw_load) begin
+      aw_ghost <= wr_ghost[aw_client];
+    end
+  end
+
+  // every burst on the bus lies inside the window of its tenant that admitted it
+  a_ar_window :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    arvalid |-> contained(ar_ghost, araddr[AXI_ADDR_W-1:BEAT_SHIFT], arlen[BURST_W-1:0]));
+  a_aw_window :
+  assert property (@(posedge clk) disable iff (!axi_rst_n)
+    awvalid |-> contained(aw_ghost, awaddr[AXI_ADDR_W-1:BEAT_SHIFT], awlen[BURST_W-1:0]));
 
   // valid and payload held until accepted
   a_ar_hold :
@@ -130,5 +159,14 @@ bind bnp_dma bnp_dma_sva u_sva (
     .wr_grant    (wr_grant),
     .tenant_flush(dmactl.tenant_flush),
     .ar_tenant   (u_issue.ar_tenant),
-    .aw_tenant   (aw_tenant)
+    .aw_tenant   (aw_tenant),
+    .rd_ghost    ({
+      u_state_rd.u_split.u_window_sva.head_ghost,
+      u_operand.u_split.u_window_sva.head_ghost,
+      u_bias.u_split.u_window_sva.head_ghost,
+      u_weight.u_split.u_window_sva.head_ghost,
+      u_desc.u_split.u_window_sva.head_ghost
+    }),
+    .wr_ghost    ({u_cpl.u_sva.head_ghost, u_state_wr.u_sva.head_ghost}),
+    .aw_client   (aw_client)
 );

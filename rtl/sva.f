@@ -6,7 +6,11 @@ rtl/bnp_cell_sva.sv
 rtl/bnp_cell_skid_sva.sv
 rtl/bnp_job_fetch_sva.sv
 rtl/bnp_wdec_sva.sv
+rtl/bnp_wdec_rows_sva.sv
 rtl/bnp_mac_sva.sv
+rtl/bnp_mac_rows_sva.sv
+rtl/bnp_dma_window_pkg.sv
+rtl/bnp_dma_split_sva.sv
 rtl/bnp_dma_sva.sv
 rtl/bnp_dma_fifo_sva.sv
 rtl/bnp_dma_rdport_sva.sv

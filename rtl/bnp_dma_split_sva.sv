@@ -1,0 +1,115 @@
+// Bound checks of the DMA firewall: each burst is checked in its page against the
+// tenant's windows of the cycle before, and every queued burst it admitted keeps the
+// bounds of the window that admitted it for the checks further down
+module bnp_dma_split_sva
+  import bnp_pkg::*;
+#(
+    parameter bit WRITE = 1'b0,
+    parameter int DEPTH = 4,
+    localparam int PTR_W = $clog2(DEPTH),
+    localparam int ADDR_W = AXI_ADDR_W - BEAT_SHIFT,
+    localparam int BURST_W = $clog2(AXI_MAX_BEATS),
+    localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT,
+    localparam int GHOST_W = 2 * ADDR_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+
+    input logic                         check_valid,
+    input logic    [      ADDR_W-1:0]   check_addr,
+    input logic    [     BURST_W-1:0]   check_beats_m1,
+    input logic    [    TENANT_W-1:0]   check_tenant,
+    input window_t [     WINDOWS-1:0]   check_window,
+    input logic    [      PAGE_W-1:0]   check_end_low,
+    input logic                         allowed,
+
+    input logic               burst_valid,
+    input logic [ ADDR_W-1:0] burst_addr,
+    input logic [BURST_W-1:0] burst_beats_m1,
+    input logic               burst_denied,
+    input logic [  PTR_W-1:0] write_ptr,
+    input logic [  PTR_W-1:0] read_ptr,
+
+    output logic [GHOST_W-1:0] head_ghost
+);
+
+  logic [GHOST_W-1:0] ghost[DEPTH];
+  logic [GHOST_W-1:0] admitted;
+  logic [ADDR_W:0] check_last;
+  logic found;
+  window_t [TENANTS-1:0][WINDOWS-1:0] window_q;
+
+  always_ff @(posedge clk) begin
+    window_q <= window;
+  end
+
+  // First window of the tenant that holds the whole burst and allows its direction
+  assign check_last = {1'b0, check_addr} + (ADDR_W + 1)'(check_beats_m1);
+
+  always_comb begin
+    found = 1'b0;
+    admitted = '0;
+    for (int w = WINDOWS - 1; w >= 0; w--) begin
+      if ((WRITE ? check_window[w].wr_en : check_window[w].rd_en) &&
+          (check_addr >= check_window[w].base) && (check_last <= {1'b0, check_window[w].limit})) begin
+        found = 1'b1;
+        admitted = {1'b1, check_window[w].base, check_window[w].limit};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid) begin
+      ghost[write_ptr] <= admitted;
+    end
+  end
+
+  assign head_ghost = ghost[read_ptr];
+
+  // Check stage
+  a_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid |-> check_window == window_q[check_tenant]);
+  a_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid |-> (PAGE_W + 1)'(check_addr[PAGE_W-1:0]) + (PAGE_W + 1)'(check_beats_m1) <
+        (PAGE_W + 1)'(1 << PAGE_W));
+  a_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid |-> check_end_low == check_addr[PAGE_W-1:0] + PAGE_W'(check_beats_m1));
+  a_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> allowed == found);
+
+  // Head burst
+  a_head_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid && !burst_denied |-> bnp_dma_window_pkg::contained(
+        head_ghost, burst_addr, burst_beats_m1
+    ));
+
+endmodule
+
+bind bnp_dma_split bnp_dma_split_sva #(
+    .WRITE(WRITE),
+    .DEPTH(DEPTH)
+) u_window_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .window        (window),
+    .check_valid   (check_valid),
+    .check_addr    (check.addr),
+    .check_beats_m1(check.beats_m1),
+    .check_tenant  (check.tenant),
+    .check_window  (check_window),
+    .check_end_low (check_end_low),
+    .allowed       (allowed),
+    .burst_valid   (burst_valid),
+    .burst_addr    (burst_addr),
+    .burst_beats_m1(burst_beats_m1),
+    .burst_denied  (burst_denied),
+    .write_ptr     (u_bursts.write_ptr),
+    .read_ptr      (u_bursts.read_ptr),
+    .head_ghost    ()
+);
