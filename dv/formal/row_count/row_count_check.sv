@@ -43,6 +43,7 @@ module row_count_check
   logic [STEP_TAGS-1:0][K_W-1:0] proj_groups;
   logic [STEP_TAGS-1:0][ROW_W-1:0] gate_rows;
   logic [STEP_TAGS-1:0][ROW_W-1:0] proj_rows;
+  logic [STEP_TAGS-1:0][ROW_W-1:0] cells;
 
   always_ff @(posedge clk) begin
     if (cmd_valid) begin
@@ -51,6 +52,7 @@ module row_count_check
       proj_groups[cmd.tag] <= cmd.k_p >> LANE_W;
       gate_rows[cmd.tag] <= cmd.gate_rows;
       proj_rows[cmd.tag] <= ROW_W'(cmd.proj);
+      cells[cmd.tag] <= ROW_W'(cmd.cells);
     end
   end
 
@@ -60,6 +62,7 @@ module row_count_check
   endfunction
 
   // Group runs at the array input
+  logic in_valid;
   logic in_open;
   logic [TAG_W-1:0] in_tag;
   phase_e in_phase;
@@ -74,11 +77,13 @@ module row_count_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      in_valid <= 1'b0;
       in_open <= 1'b0;
       in_count <= '0;
       in_final <= '0;
     end else begin
       if (in_take) begin
+        in_valid <= 1'b1;
         in_open <= !group.eor;
         in_tag <= group.tag;
         in_phase <= group.phase;
@@ -91,6 +96,11 @@ module row_count_check
       end
       if (cmd_valid) begin
         in_final[cmd.tag] <= 1'b0;
+        // a run left open by a killed step ends when its tag is reused
+        if (cmd.tag == (in_take ? group.tag : in_tag)) begin
+          in_valid <= 1'b0;
+          in_open <= 1'b0;
+        end
       end
     end
   end
@@ -125,11 +135,16 @@ module row_count_check
     if (!rst_n) begin
       acc_open <= 1'b0;
       acc_count <= '0;
-    end else if (acc_valid) begin
-      acc_open <= !acc_eor;
-      run_tag <= acc_tag;
-      run_meta <= acc_meta;
-      acc_count <= acc_next;
+    end else begin
+      if (acc_valid) begin
+        acc_open <= !acc_eor;
+        run_tag <= acc_tag;
+        run_meta <= acc_meta;
+        acc_count <= acc_next;
+      end
+      if (cmd_valid && (cmd.tag == (acc_valid ? acc_tag : run_tag))) begin
+        acc_open <= 1'b0;
+      end
     end
   end
 
@@ -145,9 +160,8 @@ module row_count_check
 
   // Rows leaving the array, in order, each once
   logic [STEP_TAGS-1:0] out_proj;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] out_row;
   logic [STEP_TAGS-1:0][1:0] out_gate;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] out_cell;
+  logic [STEP_TAGS-1:0][ROW_W-1:0] out_index;
   logic [STEP_TAGS-1:0] out_done;
   logic out_take;
   logic [TAG_W-1:0] out_tag;
@@ -165,16 +179,18 @@ module row_count_check
       default: last_gate = 2'd0;
     endcase
     expect_meta.tag = out_tag;
+    expect_meta.gate = out_gate[out_tag];
+    expect_meta.index = out_index[out_tag];
     if (out_proj[out_tag]) begin
       expect_meta.kind = RK_PROJ;
-      expect_meta.gate = '0;
-      expect_meta.index = out_row[out_tag];
-      expect_meta.last = out_row[out_tag] == proj_rows[out_tag] - 1'b1;
+      expect_meta.last = out_index[out_tag] == proj_rows[out_tag] - 1'b1;
+    end else if (ltype[out_tag] == LT_FC) begin
+      expect_meta.kind = RK_FC;
+      expect_meta.last = out_index[out_tag] == gate_rows[out_tag] - 1'b1;
     end else begin
-      expect_meta.kind = (ltype[out_tag] == LT_FC) ? RK_FC : RK_GATE;
-      expect_meta.gate = out_gate[out_tag];
-      expect_meta.index = (ltype[out_tag] == LT_FC) ? out_row[out_tag] : out_cell[out_tag];
-      expect_meta.last = out_row[out_tag] == gate_rows[out_tag] - 1'b1;
+      expect_meta.kind = RK_GATE;
+      expect_meta.last = (out_index[out_tag] == cells[out_tag] - 1'b1) &&
+          (out_gate[out_tag] == last_gate);
     end
     expect_final = expect_meta.last && (out_proj[out_tag] || (ltype[out_tag] != LT_PLSTM));
   end
@@ -184,28 +200,24 @@ module row_count_check
       out_done <= '0;
     end else begin
       if (out_take) begin
-        out_row[out_tag] <= out_row[out_tag] + 1'b1;
-        if (out_gate[out_tag] == last_gate) begin
-          out_gate[out_tag] <= '0;
-          out_cell[out_tag] <= out_cell[out_tag] + 1'b1;
-        end else begin
-          out_gate[out_tag] <= out_gate[out_tag] + 1'b1;
-        end
         if (expect_final) begin
           out_done[out_tag] <= 1'b1;
         end else if (expect_meta.last) begin
-          out_proj[out_tag] <= 1'b1;
-          out_row[out_tag]  <= '0;
-          out_gate[out_tag] <= '0;
-          out_cell[out_tag] <= '0;
+          out_proj[out_tag]  <= 1'b1;
+          out_gate[out_tag]  <= '0;
+          out_index[out_tag] <= '0;
+        end else if (!out_proj[out_tag] && (out_gate[out_tag] != last_gate)) begin
+          out_gate[out_tag] <= out_gate[out_tag] + 1'b1;
+        end else begin
+          out_gate[out_tag]  <= '0;
+          out_index[out_tag] <= out_index[out_tag] + 1'b1;
         end
       end
       if (cmd_valid) begin
-        out_proj[cmd.tag] <= 1'b0;
-        out_row[cmd.tag] <= '0;
-        out_gate[cmd.tag] <= '0;
-        out_cell[cmd.tag] <= '0;
-        out_done[cmd.tag] <= 1'b0;
+        out_proj[cmd.tag]  <= 1'b0;
+        out_gate[cmd.tag]  <= '0;
+        out_index[cmd.tag] <= '0;
+        out_done[cmd.tag]  <= 1'b0;
       end
     end
   end
