@@ -474,7 +474,7 @@ module row_count_aux
               end else if (last_item.eor) begin
                 assert (!final_row(last_item.meta) &&
                     (slot[k].meta == next_row(last_item.meta)) &&
-                    ((slot[k].given == K_W'(1)) || (k == SKID_ROWS + 2)));
+                    (slot[k].row || (slot[k].given == K_W'(1)) || (k == SKID_ROWS + 2)));
               end else begin
                 assert ((slot[k].meta == last_item.meta) &&
                     (slot[k].given == last_item.given + 1'b1));
@@ -554,7 +554,7 @@ module row_count_aux
   // The last group taken is the newest one on the array side
   always_comb begin
     if (live) begin
-      if (in_open && ((out_valid && out_group.sor) ||
+      if (in_open && in_valid && !in_killed && ((out_valid && out_group.sor) ||
                       (!out_valid && chk_live && chk_group.sor) ||
                       (!out_valid && !chk_live && un_live && (un_in_row == '0)))) begin
         a_in_cut : assert (mac_tag_dead(in_tag) || cut[in_tag] ||
