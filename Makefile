@@ -102,7 +102,7 @@ regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
 
 # Proofs of dv/formal, FORMAL_JOBS at a time, each within FORMAL_LIMIT seconds
-FORMAL_JOBS ?= 1
+FORMAL_JOBS ?= 2
 FORMAL_LIMIT ?= 1200
 
 .PHONY: formal
