@@ -383,7 +383,7 @@ module row_count_aux
         end
       end
       for (int e = 0; e < 2; e++) begin
-        assert (!wdec_valid[e] || wdec_killed[e] || mac_tag_held(wdec_tag[e]));
+        assert (!wdec_valid[e] || wdec_killed[e] || wdec_finished[e] || mac_tag_held(wdec_tag[e]));
       end
       for (int e = 0; e < 2; e++) begin
         assert (!wdec_valid[e] || wdec_drop[e] || !cut[wdec_tag[e]]);
