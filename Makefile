@@ -134,3 +134,11 @@ gate:
 
 gate-rtl:
 	@dv/gate/run_gate rtl $(abspath $(BUILD)/gate_rtl)
+
+# Proofs of dv/formal, FORMAL_JOBS at a time, each within FORMAL_LIMIT seconds
+FORMAL_JOBS ?= 2
+FORMAL_LIMIT ?= 1200
+
+.PHONY: formal
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_LIMIT=$(FORMAL_LIMIT) dv/formal/run $(BUILD)
