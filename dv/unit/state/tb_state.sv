@@ -728,9 +728,11 @@ module tb_state;
           col_index  = 0;
           col_number = 0;
         end
-        // A step killed on intake offers its first column in its kill cycle
-        if (col_queue.size() != 0 && ($urandom_range(99) < col_pct ||
-                                      cycle == steps[col_queue[0]].kill_due) &&
+        // A step killed on intake offers its first column in its kill cycle. The
+        // scheduler model can queue a step at this same edge, and a column never
+        // goes ahead of its step command, so wait for the cycle the step is sent.
+        if (col_queue.size() != 0 && cycle >= steps[col_queue[0]].sent &&
+            ($urandom_range(99) < col_pct || cycle == steps[col_queue[0]].kill_due) &&
             (!steps[col_queue[0]].take_kill || cycle == steps[col_queue[0]].kill_due)) begin
           int id;
           int total;

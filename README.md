@@ -75,14 +75,18 @@ make lint test elab
 | `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
 | `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
 | `make elab` | Yosys elaboration of both builds, flat and with the hierarchy kept, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy and run against its unit test; outside CI |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` (two sets of 30), each applied to a copy and run against its unit or top-level test; `MUTANTS="m36 m37"` picks rows; outside CI |
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
-| `make pnr` | the pnr build through layout; outside CI |
+| `make pnr` | the pnr build through layout, then `syn/report --pnr`: setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed; outside CI |
+| `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size, closing with the count proved; outside CI |
+| `make coverage` | the `make test` suite with Verilator line and covergroup coverage, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or on an unhit bin; outside CI |
+| `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
+| `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
 CI has to finish within an hour on a two-core machine. `.ci/run` took 17 minutes on
 eight cores, using 65 CPU-minutes; a two-core machine has not been tried. The full-size unit tests, the three long
 top-level tests, the mutation run and the random regression therefore run under their
-own targets. The scheduler's unit tests compile their model at `-O0`, because its
+own targets, as do the proofs, coverage, the gate-level run, synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because its
 dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
 
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
@@ -153,6 +157,8 @@ sets how many tests run at once and `TEST_CORES` the cores that builds may use (
 | `doorbell_regs` | register map, doorbell and consumer checks, interrupts and counters |
 | `corner` | a window ending on a burst's last byte, SLVERR in the middle of a weight row, state carried across doorbells, cell-state saturation at both rails, a weight set to zero in mid-run |
 | `reset_writes` | a tenant reset while the tenant's write responses are held |
+| `step_phases` | every reset (block, memory-side, both, tenant, abort) and every fault (read and write bus errors, window denial, field error, row fault) arriving in each phase of a step, each followed by a clean job checked bit-exact, and a stretch at 90% memory back-pressure |
+| `desc_fields` | one invalid job for each field code of the validation table, then a clean job, with the error and job counters |
 
 The random test draws everything from its seed when it runs: one to four tenants with
 different weights, models of one to three layers of every type in INT8 or INT4 with K
