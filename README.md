@@ -198,8 +198,68 @@ a job posted during the reset) goes out at once.
 | GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 84,899 for 49,152, 84,931 for 49,152, 115,699 for 98,304 | none stated | `make formats-full` |
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
 | random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
-| mutation testing, 30 deliberate test bugs (six rows redrawn after their lines were removed) | 26 killed, 2 waived as equivalent (m08, m33), 2 survivors listed as known issues (m03, m34) | every survivor tested, waived or listed | `make mutants` |
+| mutation testing, first set of 30 deliberate test bugs (six rows redrawn after their lines were removed) | 27 killed (m34 by a state test added later), 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
+| mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 25 killed, 2 waived as equivalent (m42, m60), 3 survivors listed as known issues (m54, and m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
+| proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); newcomer wait bound: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); K nonzeros per row: not closed, base case to depth 4 | full proofs | `make formal` |
+| gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
+
+## Mutation testing
+
+`dv/mutants/table.tsv` holds two sets of 30 deliberate test bugs, each a one-line
+fault on a line drawn with shuf (`dv/mutants/draw`, the second set with
+`--second`). They are never applied to the RTL: `dv/mutants/run` applies each to its
+own copy and runs the row's test there, a top-level test on a bench cut down to that
+test's body. A failed check or assertion of the test kills a mutant, and a build error
+or a time-out does not. At most two rows per set are waived as equivalent
+(`dv/mutants/waived.tsv`, with `dv/mutants/equiv` running eqy where the module has plain
+ports). In the second set, five rows (m41, m45, m46, m48, m59) survived their first
+killer and were then killed by another existing test, to which the row was changed
+after the run. The whole table has not been run again in one pass since.
+
+## Proofs
+
+`make formal` runs every proof under `dv/formal` with SymbiYosys at the proof size
+(`BNP_FORMAL` in the package: 2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers and 2
+frames). Each proof property is an immediate assertion in a checker module, and the same
+property is written as concurrent SVA in the bound checkers, so it also runs in every
+simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the target.
+
+| proof | what is proved | engine | result |
+|---|---|---|---|
+| `sched_board` | the scheduler sends step (l, t) only while its job holds its slot without an error or an abort, with l and t inside the job, after (l-1, t) and (l, t-1) are reported OK by all six units, once, and with its tag free; a slot returns to the fetcher only with no step in flight | k-induction, smtbmc with bitwuzla | proved, k = 12 |
+| `sched_wait` | a tenant that becomes a candidate without debt waits for at most the one step already picked and then one step of each other tenant, as long as every finish tag is within 2^46 of the virtual time | k-induction, smtbmc with bitwuzla | proved, k = 14 |
+| `dma_window` | every burst presented on AR or AW lies inside one of its tenant's windows enabled for its direction, as the window stood when the burst was checked, within one 4 KB page and at most 16 beats; window registers, client requests, cuts, resets and the AXI slave are free | k-induction, smtbmc with yices | proved, k = 4 |
+| `row_count` | every row handed from the weight decoder to the MAC array, and every row accumulated, holds exactly K / LANES groups of one row, and a step's rows leave the array once each and in order | k-induction, smtbmc with yices | not closed (see known issues) |
+
+The induction of the scheduler proofs needs invariants that tie the tag table, frames
+done and the slot states to the bookkeeping of the checker, and that bound every finish
+tag against the virtual time during a wait. The DMA proof needs the queued bursts to
+agree with the queue pointers and to lie inside a recorded copy of the window that
+admitted them.
+
+## Coverage
+
+`make coverage` builds the `make test` suite with Verilator line and covergroup coverage,
+merges the data of every test and prints per unit the lines and branches hit. The
+covergroups of `dv/tb/bnp_top_cov.sv` cover layer type by weight format, K, frames,
+active masks, every completion status and field code, each fault and each reset in each
+phase of a step (dispatched, weights streaming, writing back, idle), back-pressure on
+every AXI channel, the AXI4-Lite channels and the DMA's clients, and every tenant
+control. The target fails below 90% of a unit's lines or on a bin not hit.
+
+COVERAGE_TABLE
+
+## Gate-level run
+
+`make gate` simulates the pnr-size netlist of the flow's synthesis in Icarus with the
+platform's cell models and our own models of the RAM macros (`dv/gate`). Every flop and
+macro starts unknown. The bench plays a register script that sets up a tenant and posts
+one job of an INT8 LSTM layer and an INT4 GRU layer over three frames, with one stream
+inactive, against a memory model with a fixed latency and back-pressure on every
+channel. From the first edge after reset it fails on any X or Z on a valid, ready or
+the interrupt, and at the end it compares the whole memory image with the one the
+compressor's integer model predicts. `make gate-rtl` runs the same bench on the RTL.
 
 ## Synthesis
 
@@ -207,8 +267,10 @@ a job posted during the reset) goes out at once.
 ASAP7, one module at a time, and `syn/report` then times the netlist with OpenSTA at
 2,500 ps at the WC corner. Resets are excluded from that timing, because they are not
 buffered before placement. No wire load is applied before placement, so the slack is
-optimistic by the wires. On the RTL of this release the mapping took 81 minutes on four
-cores, and the flow found no latch, loop, unmapped cell or net with two drivers.
+optimistic by the wires. The mapping took 81 minutes on four cores, and the flow found
+no latch, loop, unmapped cell or net with two drivers. The run was made on this
+release's RTL except for one later change, the scheduler board's choice among layers,
+which became a generic tree that pairs the eight layers as before.
 
 | unit | cells | area (um2) |
 |---|---|---|
@@ -235,17 +297,23 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
 
 - There is no layout yet. `make pnr` was started on this release and stopped after
   synthesis, because the pnr build maps to 1,068,906 cells (act 276,529, dma 174,878,
-  cell 187,276, sched 126,899). Only the row engine shrinks in that build. Every
-  per-tenant table keeps its 16 tenants, and the activation unit keeps its 32
-  requantizers. A block of that size is far beyond what the flow can route on the
+  cell 187,276, sched 126,899). Only the row engine shrinks in that build, and every
+  per-tenant table keeps its 16 tenants. A block of that size is far beyond what the flow can route on the
   build machine (about 18 GB for 60,000 cells), and past the 40,000 cells above which
   a block is laid out at a reduced size or unit by unit. That layout configuration is
   still to be written, so the layout, hold timing and the slow and fast corners have
   no figure.
-- The SymbiYosys check of the scheduler's properties (`dv/unit/sched/formal`) did not
-  finish at depth 24, so no proof is claimed; the properties run as SVA in simulation.
-  The other invariants of the specification have no proof yet.
-- Coverage measurement does not exist yet.
+- The proof that every row consumes exactly K nonzeros (`row_count`) does not close.
+  Its base case holds to depth 4, but the induction step still reaches pipeline states
+  between the weight decoder and the MAC array that the auxiliary invariants written
+  so far do not exclude, so `make formal` reports it as failed. The same property runs
+  as SVA in every simulation.
+- The scheduler's wait bound is proved in the newcomer form of the specification, for
+  a tenant that becomes a candidate without debt. A tenant that returns with debt can
+  wait longer, as the scheduling rules allow (the next item), and the monitor's bound
+  in cycles depends on the units' step times, which the scheduler's proof cannot see.
+- The window registers are free inputs of the DMA's proof, so the rule that they
+  change only as the specification allows is not proved.
 - The use-case-3 wait bound is checked in the form that start-time fair queueing gives:
   while a tenant with steps of c_X array cycles waits, another tenant with steps of
   c_B runs at most 1 + c_X / c_B steps at equal weights. That equals the literal bound
