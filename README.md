@@ -238,6 +238,11 @@ tag against the virtual time during a wait. The DMA proof needs the queued burst
 agree with the queue pointers and to lie inside a recorded copy of the window that
 admitted them.
 
+The scheduler proofs also have cover tasks, which reach a first dispatch, a step of the
+upper layer and a later frame within 32 steps, so the proofs are not vacuous. On this
+release `make formal` took 10 minutes with three proofs at a time: three proved, both
+covers reached, and `row_count` failed as listed.
+
 ## Coverage
 
 `make coverage` builds the `make test` suite with Verilator line and covergroup coverage,
