@@ -83,8 +83,8 @@ make lint test elab
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
-CI has to finish within an hour on a two-core machine. `.ci/run` took 17 minutes on
-eight cores, using 65 CPU-minutes; a two-core machine has not been tried. The full-size unit tests, the three long
+CI has to finish within an hour on a two-core machine. `.ci/run` took 20 minutes on
+eight cores shared with a coverage run; a two-core machine has not been tried. The full-size unit tests, the three long
 top-level tests, the mutation run and the random regression therefore run under their
 own targets, as do the proofs, coverage, the gate-level run, synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because its
 dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
@@ -181,8 +181,8 @@ a job posted during the reset) goes out at once.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,601 cycles | at most 80,000 | `make test-ref_step` |
-| back-to-back reference steps | 75,062 cycles per step, 1,334 array stall cycles per step | none stated | `make test-bandwidth` |
+| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,593 cycles | at most 80,000 | `make test-ref_step` |
+| back-to-back reference steps | 75,047 cycles per step, 1,319 array stall cycles per step | none stated | `make test-bandwidth` |
 | fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
 | newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
 | waits of two tenants beside a faulting one, steps of each other tenant in one wait | at most 2 steps of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
