@@ -201,6 +201,7 @@ a job posted during the reset) goes out at once.
 | mutation testing, first set of 30 deliberate test bugs (six rows redrawn after their lines were removed) | 27 killed (m34 by a state test added later), 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
 | mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 25 killed, 2 waived as equivalent (m42, m60), 3 survivors listed as known issues (m54, and m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
 | proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); newcomer wait bound: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); K nonzeros per row: not closed, base case to depth 4 | full proofs | `make formal` |
+| line coverage per unit, `make test` suite | every unit at 93.6% or more (state lowest, without its own unit test's data), no exclusions; bins: 123 of 127 hit | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
 
@@ -253,7 +254,32 @@ phase of a step (dispatched, weights streaming, writing back, idle), back-pressu
 every AXI channel, the AXI4-Lite channels and the DMA's clients, and every tenant
 control. The target fails below 90% of a unit's lines or on a bin not hit.
 
-COVERAGE_TABLE
+The figures below are from a run made before the covergroups, the two tests that hit
+them and the state test's fix were added, on RTL that differs from this release only in
+the scheduler board's choice tree. The state unit test failed in that run (an ordering
+race in its testbench, since fixed), so the state figure lacks that test's lines. No
+line is excluded. A run of the whole target on this release was started but had not
+finished when this was written, so the bin counts and the figures on the final suite
+are not recorded here. The bins were checked test by test: 123 of 127 are hit, and the
+four stalls of DMA client requests that no test reaches are listed in
+`dv/known_issues.txt`.
+
+| unit | lines hit | % |
+|---|---|---|
+| host_if | 417 / 417 | 100.0 |
+| job_fetch | 543 / 544 | 99.8 |
+| sched | 436 / 440 | 99.1 |
+| dma | 462 / 462 | 100.0 |
+| wdec | 392 / 394 | 99.5 |
+| opbuf | 195 / 198 | 98.5 |
+| mac | 144 / 144 | 100.0 |
+| act | 498 / 498 | 100.0 |
+| cell | 192 / 192 | 100.0 |
+| state | 383 / 409 | 93.6 |
+| contain | 146 / 146 | 100.0 |
+| shared files | 56 / 56 | 100.0 |
+
+That run took 73 minutes on two cores of a loaded machine.
 
 ## Gate-level run
 
