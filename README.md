@@ -201,7 +201,7 @@ a job posted during the reset) goes out at once.
 | mutation testing, first set of 30 deliberate test bugs (six rows redrawn after their lines were removed) | 27 killed (m34 by a state test added later), 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
 | mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 25 killed, 2 waived as equivalent (m42, m60), 3 survivors listed as known issues (m54, and m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
 | proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); newcomer wait bound: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); K nonzeros per row: not closed, base case to depth 4 | full proofs | `make formal` |
-| line coverage per unit, `make test` suite | every unit at 93.6% or more (state lowest, without its own unit test's data), no exclusions; bins: 123 of 127 hit | 90% of each unit's lines, every bin | `make coverage` |
+| line coverage per unit, `make test` suite | lines: every unit at 93.6% or more (state lowest, without its own unit test's data), no exclusions; bins: 123 of 127 hit, so the target fails on four bins (see known issues) | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
 
@@ -240,8 +240,8 @@ agree with the queue pointers and to lie inside a recorded copy of the window th
 admitted them.
 
 The scheduler proofs also have cover tasks, which reach a first dispatch, a step of the
-upper layer and a later frame within 32 steps, so the proofs are not vacuous. On this
-release `make formal` took 10 minutes with three proofs at a time: three proved, both
+upper layer and a later frame within 32 steps, so the proofs are not vacuous. On the current
+RTL `make formal` took 10 minutes with three proofs at a time: three proved, both
 covers reached, and `row_count` failed as listed.
 
 ## Coverage
@@ -255,11 +255,11 @@ every AXI channel, the AXI4-Lite channels and the DMA's clients, and every tenan
 control. The target fails below 90% of a unit's lines or on a bin not hit.
 
 The figures below are from a run made before the covergroups, the two tests that hit
-them and the state test's fix were added, on RTL that differs from this release only in
+them and the state test's fix were added, on RTL that differs from the current RTL only in
 the scheduler board's choice tree. The state unit test failed in that run (an ordering
 race in its testbench, since fixed), so the state figure lacks that test's lines. No
-line is excluded. A run of the whole target on this release was started but had not
-finished when this was written, so the bin counts and the figures on the final suite
+line is excluded. A run of the whole target on the current RTL and suite was started but had
+not finished when this was written, so the bin counts and the figures on the final suite
 are not recorded here. The bins were checked test by test: 123 of 127 are hit, and the
 four stalls of DMA client requests that no test reaches are listed in
 `dv/known_issues.txt`.
@@ -299,8 +299,8 @@ ASAP7, one module at a time, and `syn/report` then times the netlist with OpenST
 2,500 ps at the WC corner. Resets are excluded from that timing, because they are not
 buffered before placement. No wire load is applied before placement, so the slack is
 optimistic by the wires. The mapping took 81 minutes on four cores, and the flow found
-no latch, loop, unmapped cell or net with two drivers. The run was made on this
-release's RTL except for one later change, the scheduler board's choice among layers,
+no latch, loop, unmapped cell or net with two drivers. The run was made on the
+current RTL except for one later change, the scheduler board's choice among layers,
 which became a generic tree that pairs the eight layers as before.
 
 | unit | cells | area (um2) |
@@ -326,7 +326,7 @@ Every path meets setup, with the worst at 1,654 ps.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- There is no layout yet. `make pnr` was started on this release and stopped after
+- There is no layout yet. `make pnr` was started on the current RTL and stopped after
   synthesis, because the pnr build maps to 1,068,906 cells (act 276,529, dma 174,878,
   cell 187,276, sched 126,899). Only the row engine shrinks in that build, and every
   per-tenant table keeps its 16 tenants. A block of that size is far beyond what the flow can route on the
