@@ -1,26 +1,13 @@
 // A burst lies inside its recorded window, in one 4 KB page, in 64-byte granules
 module dma_window_inside
-  import bnp_pkg::*;
-#(
-    localparam int ADDR_W = AXI_ADDR_W - BEAT_SHIFT,
-    localparam int BURST_W = $clog2(AXI_MAX_BEATS),
-    localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT,
-    localparam int GHOST_W = 2 * ADDR_W + 1
-) (
+  import bnp_dma_window_pkg::*;
+(
     input  logic [GHOST_W-1:0] ghost,
     input  logic [ ADDR_W-1:0] addr,
     input  logic [BURST_W-1:0] beats_m1,
     output logic               contained
 );
 
-  logic found;
-  logic [ADDR_W-1:0] base;
-  logic [ADDR_W-1:0] limit;
-  logic [ADDR_W:0] last;
-
-  assign {found, base, limit} = ghost;
-  assign last = {1'b0, addr} + (ADDR_W + 1)'(beats_m1);
-  assign contained = found && (addr >= base) && (last <= {1'b0, limit}) &&
-      ((PAGE_W + 1)'(addr[PAGE_W-1:0]) + (PAGE_W + 1)'(beats_m1) < (PAGE_W + 1)'(1 << PAGE_W));
+  assign contained = bnp_dma_window_pkg::contained(ghost, addr, beats_m1);
 
 endmodule
