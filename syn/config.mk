@@ -1,23 +1,39 @@
-# Besra-NPU pnr build (4 lanes by 8 streams), whole flow on ASAP7
+# Besra-NPU layout on ASAP7 with the OpenROAD flow: one config for every run.
+# Without BNP_UNIT it is the whole pnr build (4 lanes by 8 streams), which make gate
+# synthesizes. That build maps to about a million cells, past the 40,000 cells the
+# flow routes whole (Requirements, sign-off), so make pnr lays out each unit on its
+# own, BNP_UNIT=<unit>, at the proof size of the package (2 lanes, streams, tenants,
+# slots, layers and frames), with its interface ports flattened to plain ports.
 BNP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+BNP_UNIT ?=
 
 export PLATFORM = asap7
-export DESIGN_NAME = bnp_top
-export DESIGN_NICKNAME ?= bnp_pnr
 
 # Sources and defines
 export VERILOG_FILES = $(addprefix $(BNP_ROOT)/,$(filter %.sv,$(shell cat $(BNP_ROOT)/rtl/full.f)))
-export VERILOG_DEFINES ?= -DBNP_PNR -DBNP_ASAP7_MACROS
 export SDC_FILE = $(BNP_ROOT)/syn/constraint.sdc
+ifeq ($(BNP_UNIT),)
+export DESIGN_NAME = bnp_top
+export DESIGN_NICKNAME ?= bnp_pnr
+export VERILOG_DEFINES ?= -DBNP_PNR -DBNP_ASAP7_MACROS
+else
+export DESIGN_NAME = bnp_$(BNP_UNIT)
+export DESIGN_NICKNAME = bnp_$(BNP_UNIT)
+export VERILOG_DEFINES = -DBNP_FORMAL -DBNP_ASAP7_MACROS
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# Map each unit on its own. ABC ran out of memory on the flat full-size design, and
-# the pnr build keeps every per-tenant table at its full 16 tenants.
+# Map each unit of the whole build on its own. ABC ran out of memory on the flat
+# full-size design, and the pnr build keeps every per-tenant table at its full 16
+# tenants. A unit alone is mapped flat.
+ifeq ($(BNP_UNIT),)
 export SYNTH_HIERARCHICAL = 1
+endif
 
 # Map with ABC's area script. The speed script had not finished mapping the
 # full-size activation unit alone (330,000 gates) after 15 minutes here, while the

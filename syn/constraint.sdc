@@ -1,5 +1,5 @@
 # Besra-NPU timing constraints, ASAP7 units (ps, fF)
-current_design bnp_top
+current_design $::env(DESIGN_NAME)
 
 # Clock
 set clk_period 2500
