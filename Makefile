@@ -62,13 +62,24 @@ synth:
 	$(SYNTH_FLOW) synth
 	syn/report $(SYNTH_WORK) bnp_full $$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
-# pnr build through routing, then the figures of syn/report at both corners
-PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)
+# Layout of each unit at the proof size through routing, one after another, each with
+# the figures of syn/report at both corners. PNR_UNITS picks the units, and make
+# pnr-<unit> runs one.
+PNR_UNITS ?= opbuf state contain mac host_if sched job_fetch cell wdec act dma
+ALL_PNR_UNITS := host_if job_fetch sched dma contain wdec opbuf mac act cell state
+PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$* BNP_UNIT=$*
 
+.PHONY: pnr $(addprefix pnr-,$(ALL_PNR_UNITS))
 pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; exit $$status
+
+$(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(PNR_FLOW) finish
-	syn/report --pnr $(PNR_WORK) bnp_pnr \
+	@echo "pnr $*:"
+	@syn/report --pnr $(PNR_WORK)/$* bnp_$* \
 	  "$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  "$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
 

@@ -21,6 +21,9 @@ export DESIGN_NAME = bnp_$(BNP_UNIT)
 export DESIGN_NICKNAME = bnp_$(BNP_UNIT)
 export VERILOG_DEFINES = -DBNP_FORMAL -DBNP_ASAP7_MACROS
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+# The job fetcher's layer table is 8 deep at the proof size, below the smallest macro,
+# and its 6,736 bits go to flops.
+export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
 # Synthesis
