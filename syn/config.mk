@@ -24,6 +24,11 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 # The job fetcher's layer table is 8 deep at the proof size, below the smallest macro,
 # and its 6,736 bits go to flops.
 export SYNTH_MEMORY_MAX_BITS = 8192
+# The scheduler and the DMA unit have over 6,000 pins, more than a die sized by
+# utilization has places for at the default spacing of two tracks.
+ifneq ($(filter $(BNP_UNIT),sched dma),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 endif
 
 # Synthesis
