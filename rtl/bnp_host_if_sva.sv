@@ -1,4 +1,4 @@
-// Checker for bnp_host_if: AXI4-Lite handshakes, response order, writer queue
+// Checker for bnp_host_if: AXI4-Lite handshakes, response order, writer queue, windows
 module bnp_host_if_sva
   import bnp_pkg::*;
 (
@@ -33,10 +33,37 @@ module bnp_host_if_sva
     input logic [2:0] writer_occupancy,
 
     input logic [TENANTS-1:0] clear_now,
-    input logic [TENANTS-1:0] writer_busy
+    input logic [TENANTS-1:0] writer_busy,
+
+    input logic                                   s_axil_awvalid,
+    input logic    [LITE_ADDR_W-1:0]              s_axil_awaddr,
+    input logic                                   s_axil_wvalid,
+    input logic    [LITE_DATA_W-1:0]              s_axil_wdata,
+    input logic    [LITE_STRB_W-1:0]              s_axil_wstrb,
+    input logic                                   hand_on,
+    input window_t [    TENANTS-1:0][WINDOWS-1:0] window,
+    input logic                                   done_valid,
+    input logic                                   done_write,
+    input logic                                   done_err
 );
   localparam int RESP_DEPTH = 8;
   localparam int WRITER_DEPTH = 4;
+  localparam int CHANNEL_DEPTH = 2;
+  localparam int HELD_W = $clog2(CHANNEL_DEPTH + 1);
+  localparam int WINDOW_W = $clog2(WINDOWS);
+
+  typedef struct packed {
+    logic [LITE_ADDR_W-1:0] addr;
+    logic [LITE_DATA_W-1:0] data;
+    logic [LITE_STRB_W-1:0] strb;
+  } write_t;
+
+  typedef enum logic [1:0] {
+    BASE_LO,
+    BASE_HI,
+    LIMIT_LO,
+    LIMIT_HI
+  } field_e;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -93,6 +120,126 @@ module bnp_host_if_sva
   a_clear_idle :
   assert property ((clear_now & writer_busy) == '0);
 
+  // Window register model
+  function automatic logic is_window(input logic [LITE_ADDR_W-1:0] addr);
+    return (addr[LITE_ADDR_W-1:PAGE_4K_SHIFT] == '0) && (addr[1:0] == 2'b00) &&
+        (addr[11:0] >= 12'h100) && (addr[11:0] < 12'h500);
+  endfunction
+
+  // A build with fewer than 16 tenants folds the map onto its own tenants
+  function automatic logic [TENANT_W-1:0] tenant_of(input logic [LITE_ADDR_W-1:0] addr);
+    logic [11:0] block;
+    block = addr[11:0] - 12'h100;
+    return block[6+:TENANT_W];
+  endfunction
+
+  function automatic logic [31:0] read_view(input window_t current, input field_e field);
+    case (field)
+      BASE_LO:  return {current.base[31:6], 6'h00};
+      BASE_HI:  return {24'd0, current.base[39:32]};
+      LIMIT_LO: return {current.limit[31:6], 6'h3F};
+      default:  return {14'd0, current.wr_en, current.rd_en, 8'd0, current.limit[39:32]};
+    endcase
+  endfunction
+
+  function automatic window_t written(input window_t current, input write_t access);
+    field_e field;
+    logic [31:0] mask;
+    logic [31:0] merged;
+    window_t next;
+    field = field_e'(access.addr[3:2]);
+    for (int b = 0; b < LITE_STRB_W; b++) begin
+      mask[8*b+:8] = {8{access.strb[b]}};
+    end
+    merged = (read_view(current, field) & ~mask) | (access.data & mask);
+    next   = current;
+    case (field)
+      BASE_LO:  next.base[31:6] = merged[31:6];
+      BASE_HI:  next.base[39:32] = merged[7:0];
+      LIMIT_LO: next.limit[31:6] = merged[31:6];
+      default: begin
+        next.limit[39:32] = merged[7:0];
+        next.rd_en = merged[16];
+        next.wr_en = merged[17];
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Accepted AW and W not yet handed on, oldest first
+  logic [CHANNEL_DEPTH-1:0][LITE_ADDR_W-1:0] aw_queue;
+  logic [CHANNEL_DEPTH-1:0][LITE_DATA_W+LITE_STRB_W-1:0] w_queue;
+  logic [HELD_W-1:0] aw_held;
+  logic [HELD_W-1:0] w_held;
+  logic aw_take;
+  logic w_take;
+
+  assign aw_take = s_axil_awvalid && s_axil_awready;
+  assign w_take  = s_axil_wvalid && s_axil_wready;
+
+  // Writes in the issue and execute stages
+  logic issue_model_valid;
+  write_t issue_model;
+  logic exec_model_valid;
+  write_t exec_model;
+  logic done_window;
+  window_t [TENANTS-1:0][WINDOWS-1:0] model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= '0;
+      w_held <= '0;
+      issue_model_valid <= 1'b0;
+      exec_model_valid <= 1'b0;
+      done_window <= 1'b0;
+      for (int t = 0; t < TENANTS; t++) begin
+        for (int w = 0; w < WINDOWS; w++) begin
+          model[t][w] <= '{base: '0, limit: '0, rd_en: 1'b0, wr_en: 1'b0};
+        end
+      end
+    end else begin
+      if (hand_on) begin
+        aw_queue[0] <= aw_queue[1];
+        w_queue[0]  <= w_queue[1];
+      end
+      if (aw_take) begin
+        aw_queue[aw_held-HELD_W'(hand_on)] <= s_axil_awaddr;
+      end
+      if (w_take) begin
+        w_queue[w_held-HELD_W'(hand_on)] <= {s_axil_wdata, s_axil_wstrb};
+      end
+      aw_held <= aw_held + HELD_W'(aw_take) - HELD_W'(hand_on);
+      w_held <= w_held + HELD_W'(w_take) - HELD_W'(hand_on);
+
+      issue_model_valid <= hand_on;
+      if (hand_on) begin
+        issue_model <= '{
+            addr: aw_queue[0],
+            data: w_queue[0][LITE_STRB_W+:LITE_DATA_W],
+            strb: w_queue[0][LITE_STRB_W-1:0]
+        };
+      end
+      exec_model_valid <= issue_model_valid;
+      exec_model <= issue_model;
+      done_window <= exec_model_valid && is_window(exec_model.addr);
+
+      if (exec_model_valid && is_window(exec_model.addr)) begin
+        model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]] <=
+            written(model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]], exec_model);
+      end
+    end
+  end
+
+  // Windows change only by an accepted write to their own register, or a block reset
+  a_window_model :
+  assert property (window == model);
+  a_hand_on_complete :
+  assert property (hand_on |-> aw_held != '0 && w_held != '0);
+  a_window_okay :
+  assert property (done_window |-> done_valid && done_write && !done_err);
+  a_refused_no_change :
+  assert property (done_valid && done_write && done_err |-> $stable(window));
+
 endmodule
 
 bind bnp_host_if bnp_host_if_sva u_host_if_sva (
@@ -123,5 +270,15 @@ bind bnp_host_if bnp_host_if_sva u_host_if_sva (
     .wr_resp_valid   (cpl_wr.resp_valid),
     .writer_occupancy(u_cpl.occupancy),
     .clear_now       (clear_now),
-    .writer_busy     (writer_busy)
+    .writer_busy     (writer_busy),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .hand_on         (u_axil.aw_pop),
+    .window          (cfg.window),
+    .done_valid      (u_regs.done_valid),
+    .done_write      (u_regs.done_write),
+    .done_err        (u_regs.done_err)
 );

@@ -1,0 +1,242 @@
+// Window registers on the cfg interface against a model of the register map built
+// from the AXI-Lite transfers that the slave accepted
+module host_windows_check
+  import bnp_pkg::*;
+#(
+    localparam int QUEUE_DEPTH = 2,
+    localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic live,
+
+    // AXI-Lite write channels
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [LITE_ADDR_W-1:0] awaddr,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic [LITE_DATA_W-1:0] wdata,
+    input logic [LITE_STRB_W-1:0] wstrb,
+
+    // A write leaves the slave queues for the register block
+    input logic hand_on,
+
+    input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+
+    input logic done_valid,
+    input logic done_write,
+    input logic done_err,
+
+    // Slave and register block stages, tied to the model for the induction
+    input logic [    COUNT_W-1:0]                              aw_count,
+    input logic                                                aw_read_ptr,
+    input logic                                                aw_write_ptr,
+    input logic [QUEUE_DEPTH-1:0][            LITE_ADDR_W-1:0] aw_entries,
+    input logic [    COUNT_W-1:0]                              w_count,
+    input logic                                                w_read_ptr,
+    input logic                                                w_write_ptr,
+    input logic [QUEUE_DEPTH-1:0][LITE_DATA_W+LITE_STRB_W-1:0] w_entries,
+    input logic                                                issue_valid,
+    input logic                                                issue_write,
+    input logic [LITE_ADDR_W-1:0]                              issue_addr,
+    input logic [LITE_DATA_W-1:0]                              issue_wdata,
+    input logic [LITE_STRB_W-1:0]                              issue_wstrb,
+    input logic                                                exec_valid,
+    input logic                                                exec_write,
+    input logic [LITE_ADDR_W-1:0]                              exec_addr,
+    input logic [LITE_DATA_W-1:0]                              exec_wdata,
+    input logic [LITE_STRB_W-1:0]                              exec_wstrb
+);
+  localparam int WINDOW_W = $clog2(WINDOWS);
+
+  typedef struct packed {
+    logic [LITE_ADDR_W-1:0] addr;
+    logic [LITE_DATA_W-1:0] data;
+    logic [LITE_STRB_W-1:0] strb;
+  } write_t;
+
+  typedef enum logic [1:0] {
+    BASE_LO,
+    BASE_HI,
+    LIMIT_LO,
+    LIMIT_HI
+  } field_e;
+
+  // Register map of the window blocks
+  function automatic logic is_window(input logic [LITE_ADDR_W-1:0] addr);
+    return (addr[LITE_ADDR_W-1:PAGE_4K_SHIFT] == '0) && (addr[1:0] == 2'b00) &&
+        (addr[11:0] >= 12'h100) && (addr[11:0] < 12'h500);
+  endfunction
+
+  // The 16-tenant map is folded onto the tenants of the build, as the tenant field of
+  // the decode is TENANT_W bits wide. At full size this is the map itself.
+  function automatic logic [TENANT_W-1:0] tenant_of(input logic [LITE_ADDR_W-1:0] addr);
+    logic [11:0] block;
+    block = addr[11:0] - 12'h100;
+    return block[6+:TENANT_W];
+  endfunction
+
+  function automatic logic [31:0] read_view(input window_t current, input field_e field);
+    case (field)
+      BASE_LO:  return {current.base[31:6], 6'h00};
+      BASE_HI:  return {24'd0, current.base[39:32]};
+      LIMIT_LO: return {current.limit[31:6], 6'h3F};
+      default:  return {14'd0, current.wr_en, current.rd_en, 8'd0, current.limit[39:32]};
+    endcase
+  endfunction
+
+  function automatic window_t written(input window_t current, input write_t access);
+    field_e field;
+    logic [31:0] mask;
+    logic [31:0] merged;
+    window_t next;
+    field = field_e'(access.addr[3:2]);
+    for (int b = 0; b < LITE_STRB_W; b++) begin
+      mask[8*b+:8] = {8{access.strb[b]}};
+    end
+    merged = (read_view(current, field) & ~mask) | (access.data & mask);
+    next   = current;
+    case (field)
+      BASE_LO:  next.base[31:6] = merged[31:6];
+      BASE_HI:  next.base[39:32] = merged[7:0];
+      LIMIT_LO: next.limit[31:6] = merged[31:6];
+      default: begin
+        next.limit[39:32] = merged[7:0];
+        next.rd_en = merged[16];
+        next.wr_en = merged[17];
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Accepted transfers not yet handed on, oldest first
+  logic [QUEUE_DEPTH-1:0][LITE_ADDR_W-1:0] aw_queue;
+  logic [QUEUE_DEPTH-1:0][LITE_DATA_W+LITE_STRB_W-1:0] w_queue;
+  logic [COUNT_W-1:0] aw_held;
+  logic [COUNT_W-1:0] w_held;
+  logic aw_take;
+  logic w_take;
+
+  assign aw_take = awvalid && awready;
+  assign w_take  = wvalid && wready;
+
+  // Writes on their way through the issue and execute stages
+  logic issue_model_valid;
+  write_t issue_model;
+  logic exec_model_valid;
+  write_t exec_model;
+  logic done_window;
+  logic done_page;
+
+  // Model windows
+  window_t [TENANTS-1:0][WINDOWS-1:0] model;
+  window_t [TENANTS-1:0][WINDOWS-1:0] past_window;
+  logic past_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= '0;
+      w_held <= '0;
+      issue_model_valid <= 1'b0;
+      exec_model_valid <= 1'b0;
+      done_window <= 1'b0;
+      done_page <= 1'b0;
+      for (int t = 0; t < TENANTS; t++) begin
+        for (int w = 0; w < WINDOWS; w++) begin
+          model[t][w] <= '{base: '0, limit: '0, rd_en: 1'b0, wr_en: 1'b0};
+        end
+      end
+    end else begin
+      // Queues
+      if (hand_on) begin
+        aw_queue[0] <= aw_queue[1];
+        w_queue[0]  <= w_queue[1];
+      end
+      if (aw_take) begin
+        aw_queue[aw_held-COUNT_W'(hand_on)] <= awaddr;
+      end
+      if (w_take) begin
+        w_queue[w_held-COUNT_W'(hand_on)] <= {wdata, wstrb};
+      end
+      aw_held <= aw_held + COUNT_W'(aw_take) - COUNT_W'(hand_on);
+      w_held <= w_held + COUNT_W'(w_take) - COUNT_W'(hand_on);
+
+      // Stages
+      issue_model_valid <= hand_on;
+      if (hand_on) begin
+        issue_model <= '{
+            addr: aw_queue[0],
+            data: w_queue[0][LITE_STRB_W+:LITE_DATA_W],
+            strb: w_queue[0][LITE_STRB_W-1:0]
+        };
+      end
+      exec_model_valid <= issue_model_valid;
+      exec_model <= issue_model;
+      done_window <= exec_model_valid && is_window(exec_model.addr);
+      done_page <= exec_model_valid && (exec_model.addr[LITE_ADDR_W-1:PAGE_4K_SHIFT] != '0);
+
+      // Register write
+      if (exec_model_valid && is_window(exec_model.addr)) begin
+        model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]] <=
+            written(model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]], exec_model);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_window <= window;
+    past_rst_n  <= rst_n;
+  end
+
+  // Properties
+  always_comb begin
+    if (live) begin
+      // Windows change only by an accepted write to their own register, merged under
+      // its strobes, or by a block reset
+      a_window_model : assert (window == model);
+
+      // A write is handed on only once both its address and data are in
+      a_hand_on_complete : assert (!hand_on || (aw_held != '0 && w_held != '0));
+
+      // A window write is answered OKAY, and a refused write changes no window
+      a_window_okay : assert (!done_window || (done_valid && done_write && !done_err));
+      a_refused_no_change :
+      assert (!(past_rst_n && done_valid && done_write && done_err) || (window == past_window));
+
+      // Model stages agree with the slave and the register block. The pointer sums are
+      // one bit wide, as the slave queues are two deep.
+      a_aw_held : assert (aw_held == aw_count && aw_held <= COUNT_W'(QUEUE_DEPTH));
+      a_w_held : assert (w_held == w_count && w_held <= COUNT_W'(QUEUE_DEPTH));
+      a_aw_ptr : assert (aw_write_ptr == 1'(aw_read_ptr + aw_held));
+      a_w_ptr : assert (w_write_ptr == 1'(w_read_ptr + w_held));
+      a_issue_stage :
+      assert (issue_model_valid ? (issue_valid && issue_write && issue_addr == issue_model.addr &&
+          issue_wdata == issue_model.data && issue_wstrb == issue_model.strb) :
+          (!issue_valid || !issue_write));
+      a_exec_stage :
+      assert (exec_model_valid ? (exec_valid && exec_write && exec_addr == exec_model.addr &&
+          exec_wdata == exec_model.data && exec_wstrb == exec_model.strb) :
+          (!exec_valid || !exec_write));
+
+      // Reachability
+      c_window_seen : cover (done_window && window != past_window);
+      c_window_enabled :
+      cover (window[TENANTS-1][WINDOWS-1].rd_en && window[TENANTS-1][WINDOWS-1].wr_en);
+      c_write_refused : cover (past_rst_n && done_valid && done_write && done_err);
+      c_page_refused : cover (done_page && done_err);
+    end
+  end
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+    always_comb begin
+      if (live && COUNT_W'(i) < aw_held) begin
+        a_aw_entry : assert (aw_queue[i] == aw_entries[aw_read_ptr^1'(i)]);
+      end
+      if (live && COUNT_W'(i) < w_held) begin
+        a_w_entry : assert (w_queue[i] == w_entries[w_read_ptr^1'(i)]);
+      end
+    end
+  end
+
+endmodule
