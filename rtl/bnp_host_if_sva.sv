@@ -127,10 +127,8 @@ module bnp_host_if_sva
   endfunction
 
   // A build with fewer than 16 tenants folds the map onto its own tenants
-  function automatic logic [TENANT_W-1:0] tenant_of(input logic [LITE_ADDR_W-1:0] addr);
-    logic [11:0] block;
-    block = addr[11:0] - 12'h100;
-    return block[6+:TENANT_W];
+  function automatic logic [TENANT_W-1:0] tenant_of(input logic [5:0] block);
+    return TENANT_W'(block - 6'h04);
   endfunction
 
   function automatic logic [31:0] read_view(input window_t current, input field_e field);
@@ -224,8 +222,8 @@ module bnp_host_if_sva
       done_window <= exec_model_valid && is_window(exec_model.addr);
 
       if (exec_model_valid && is_window(exec_model.addr)) begin
-        model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]] <=
-            written(model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]], exec_model);
+        model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]] <= written(
+            model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]], exec_model);
       end
     end
   end

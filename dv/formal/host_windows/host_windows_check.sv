@@ -71,10 +71,8 @@ module host_windows_check
 
   // The 16-tenant map is folded onto the tenants of the build, as the tenant field of
   // the decode is TENANT_W bits wide. At full size this is the map itself.
-  function automatic logic [TENANT_W-1:0] tenant_of(input logic [LITE_ADDR_W-1:0] addr);
-    logic [11:0] block;
-    block = addr[11:0] - 12'h100;
-    return block[6+:TENANT_W];
+  function automatic logic [TENANT_W-1:0] tenant_of(input logic [5:0] block);
+    return TENANT_W'(block - 6'h04);
   endfunction
 
   function automatic logic [31:0] read_view(input window_t current, input field_e field);
@@ -178,8 +176,8 @@ module host_windows_check
 
       // Register write
       if (exec_model_valid && is_window(exec_model.addr)) begin
-        model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]] <=
-            written(model[tenant_of(exec_model.addr)][exec_model.addr[4+:WINDOW_W]], exec_model);
+        model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]] <= written(
+            model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]], exec_model);
       end
     end
   end
