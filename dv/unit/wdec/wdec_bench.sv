@@ -92,9 +92,20 @@ module wdec_bench
   int seed = 1;
   int fault_hits[8];
 
+  // Page steps place each matrix and bias array a few beats before the end of a 4 KB page
+  localparam int PAGE_STEPS = 4;
+  localparam int PAGE_BYTES = 1 << PAGE_4K_SHIFT;
+  bit st_page[MAX_STEPS];
+  longint unsigned st_offset[MAX_STEPS][4];
+  int page_requests = 0;
+
   // Matrix area of a step: 0 gate weights, 1 projection weights, 2 gate bias, 3 projection bias
   function automatic longint unsigned area_base(input int sid, input int area);
     return (longint'(sid + 1) << 24) + (longint'(area) << 22);
+  endfunction
+
+  function automatic longint unsigned matrix_base(input int sid, input int area);
+    return area_base(sid, area) + st_offset[sid][area];
   endfunction
 
   function automatic void fail(input string msg);
@@ -121,6 +132,16 @@ module wdec_bench
     int area_w = proj_matrix ? 1 : 0;
     int area_b = proj_matrix ? 3 : 2;
     int bias_beats = (rows + BIAS_ROWS_PER_BEAT - 1) / BIAS_ROWS_PER_BEAT;
+
+    if (st_page[sid]) begin
+      int ahead;
+      if (beats < 2 || bias_beats < 2) begin
+        $fatal(1, "bench: page step %0d has %0d weight and %0d bias beats", sid, beats, bias_beats);
+      end
+      ahead = $urandom_range(1, (beats > 16) ? 15 : beats - 1);
+      st_offset[sid][area_w] = PAGE_BYTES - BEAT_BYTES * ahead;
+      st_offset[sid][area_b] = PAGE_BYTES - BEAT_BYTES * $urandom_range(1, bias_beats - 1);
+    end
 
     beat_bits = new[beats];
     for (int b = 0; b < beats; b++) begin
@@ -235,33 +256,34 @@ module wdec_bench
     // Bus faults
     if (fault == E_DMA_W) begin
       int b = $urandom_range(0, beats - 1);
-      u_wgt_mem.set_bad(area_base(sid, area_w) + longint'(b) * BEAT_BYTES, ($urandom_range(0, 1
+      u_wgt_mem.set_bad(matrix_base(sid, area_w) + longint'(b) * BEAT_BYTES, ($urandom_range(0, 1
                         ) == 1) ? DE_WINDOW : DE_BUS);
       bound = base_index + b * gpb;
     end
     if (fault == E_DMA_B) begin
       int b = $urandom_range(0, bias_beats - 1);
-      u_bias_mem.set_bad(area_base(sid, area_b) + longint'(b) * BEAT_BYTES, ($urandom_range(0, 1
+      u_bias_mem.set_bad(matrix_base(sid, area_b) + longint'(b) * BEAT_BYTES, ($urandom_range(0, 1
                          ) == 1) ? DE_WINDOW : DE_BUS);
       bound = base_index + (b * BIAS_ROWS_PER_BEAT + 1) * gpr - 1;
     end
 
     for (int b = 0; b < beats; b++) begin
-      u_wgt_mem.write_beat(area_base(sid, area_w) + longint'(b) * BEAT_BYTES, beat_bits[b]);
+      u_wgt_mem.write_beat(matrix_base(sid, area_w) + longint'(b) * BEAT_BYTES, beat_bits[b]);
     end
     for (int b = 0; b < bias_beats; b++) begin
       logic [AXI_DATA_W-1:0] data;
       for (int r = 0; r < BIAS_ROWS_PER_BEAT; r++) begin
         data[r*64+:64] = {bias[b*BIAS_ROWS_PER_BEAT+r][1], bias[b*BIAS_ROWS_PER_BEAT+r][0]};
       end
-      u_bias_mem.write_beat(area_base(sid, area_b) + longint'(b) * BEAT_BYTES, data);
+      u_bias_mem.write_beat(matrix_base(sid, area_b) + longint'(b) * BEAT_BYTES, data);
     end
     st_beats[sid][area_w] = beats;
     st_beats[sid][area_b] = bias_beats;
   endfunction
 
   // Random layer for one step
-  function automatic void build_step(input int sid, input fault_e fault, input bit perf);
+  function automatic void build_step(input int sid, input fault_e fault, input bit perf,
+                                     input int page = -1);
     step_cmd_t cmd;
     int in_w, cells, proj, rec, rows, kx, kh, kp;
     int bound;
@@ -302,6 +324,19 @@ module wdec_bench
       kh = 2 * LANES;
       kp = 0;
     end
+    if (page >= 0) begin
+      cmd.ltype = (page == 1) ? LT_GRU : ((page >= 2) ? LT_PLSTM : LT_LSTM);
+      cmd.gate_fmt = wfmt_e'(page % 2);
+      cmd.proj_fmt = wfmt_e'(1 - page % 2);
+      in_w = 6 * LANES;
+      cells = 3 * LANES;
+      proj = (cmd.ltype == LT_PLSTM) ? 3 * LANES : 0;
+      rec = (cmd.ltype == LT_PLSTM) ? proj : cells;
+      rows = (cmd.ltype == LT_GRU) ? 3 * cells : 4 * cells;
+      kx = in_w;
+      kh = rec;
+      kp = (cmd.ltype == LT_PLSTM) ? cells : 0;
+    end
     if (fault == E_EARLY && kx + kh < 2 * LANES) begin
       if (kx + LANES <= in_w) kx = kx + LANES;
       else if (kh + LANES <= rec) kh = kh + LANES;
@@ -318,14 +353,11 @@ module wdec_bench
     cmd.k_p = K_W'(kp);
     cmd.tenant = TENANT_W'($urandom());
     cmd.slot = SLOT_W'($urandom());
-    cmd.gate_wptr = AXI_ADDR_W'(area_base(sid, 0));
-    cmd.proj_wptr = AXI_ADDR_W'(area_base(sid, 1));
-    cmd.gate_bptr = AXI_ADDR_W'(area_base(sid, 2));
-    cmd.proj_bptr = AXI_ADDR_W'(area_base(sid, 3));
-
+    st_page[sid] = (page >= 0);
     for (int a = 0; a < 4; a++) begin
-      st_beats[sid][a] = 0;
-      st_asked[sid][a] = 0;
+      st_beats[sid][a]  = 0;
+      st_asked[sid][a]  = 0;
+      st_offset[sid][a] = 0;
     end
     st_start[sid] = expected.size();
     fault_in_proj = (cmd.ltype == LT_PLSTM) && ($urandom_range(0, 1) == 1);
@@ -337,6 +369,10 @@ module wdec_bench
       build_matrix(sid, 1'b1, proj, kp, 0, cmd.proj_fmt, cells, cells, 0, cmd.ltype,
                    fault_in_proj ? fault : E_NONE, $urandom_range(0, proj - 1), bound);
     end
+    cmd.gate_wptr = AXI_ADDR_W'(matrix_base(sid, 0));
+    cmd.proj_wptr = AXI_ADDR_W'(matrix_base(sid, 1));
+    cmd.gate_bptr = AXI_ADDR_W'(matrix_base(sid, 2));
+    cmd.proj_bptr = AXI_ADDR_W'(matrix_base(sid, 3));
     st_count[sid] = expected.size() - st_start[sid];
     st_cmd[sid] = cmd;
     st_fault[sid] = fault;
@@ -358,11 +394,17 @@ module wdec_bench
     longint unsigned addr = longint'(req.addr);
     int sid = int'(addr >> 24) - 1;
     int area = int'((addr >> 22) & 3);
-    int first = int'((addr & ((64'd1 << 22) - 1)) >> BEAT_SHIFT);
+    longint unsigned base;
+    int first;
     int beats = int'(req.beats_m1) + 1;
     if (sid < 0 || sid >= steps_built || (area >= 2) != bias_client) begin
       fail($sformatf("request to unknown area %h", addr));
       return;
+    end
+    base  = matrix_base(sid, area);
+    first = int'((addr - base) >> BEAT_SHIFT);
+    if (st_page[sid] && !bias_client && (addr >> PAGE_4K_SHIFT) != (base >> PAGE_4K_SHIFT)) begin
+      page_requests++;
     end
     if (addr[BEAT_SHIFT-1:0] != 0) fail($sformatf("unaligned request %h", addr));
     if (beats > AXI_MAX_BEATS) fail($sformatf("request of %0d beats", beats));
@@ -561,6 +603,10 @@ module wdec_bench
       build_step(steps_built, plan[i], 1'b0);
       steps_built++;
     end
+    for (int page = 0; page < PAGE_STEPS; page++) begin
+      build_step(steps_built, E_NONE, 1'b0, page);
+      steps_built++;
+    end
     // Throughput step: INT8 rows of four groups, no gaps anywhere
     perf_step = steps_built;
     build_step(steps_built, E_NONE, 1'b1);
@@ -625,6 +671,8 @@ module wdec_bench
     for (int f = 1; f < 8; f++) begin
       if (fault_hits[f] == 0) fail($sformatf("fault %s never seen", fault_e'(f)));
     end
+    if (page_requests == 0) fail("no weight request of a page step started past its first page");
+    $display("%s: %0d weight requests of page steps past their first page", NAME, page_requests);
     $display("%s: %0d steps, %0d groups checked, %0d cycles, LANES %0d", NAME, steps_checked,
              groups_checked, cycle, LANES);
     if (errors != 0) $fatal(1, "FAIL %s with %0d errors", NAME, errors);
