@@ -55,10 +55,13 @@ class Straddler:
         return start
 
 
-def model_a(n, plstm_gate=bc.INT8, plstm_proj=bc.INT4):
+# Two stacks with every recurrent layer type in both formats
+
+
+def model_a(n):
     return [bc.lstm(8 * n, 4 * n, 4 * n, 2 * n, bc.INT8),
             bc.gru(4 * n, 4 * n, 2 * n, 3 * n, bc.INT4),
-            bc.plstm(4 * n, 6 * n, 4 * n, 2 * n, n, 3 * n, plstm_gate, plstm_proj)]
+            bc.plstm(4 * n, 6 * n, 4 * n, 2 * n, n, 3 * n, bc.INT8, bc.INT4)]
 
 
 def model_b(n):
