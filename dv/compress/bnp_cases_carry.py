@@ -18,7 +18,7 @@ FRAMES = 3
 # crosses 4 KB pages that lie on no 64 KB boundary.
 CARRY_TENANT = 15
 CARRY_BASE = (1 << 36) - 12 * SPAN_16M
-CARRY_SIZE = 80 * SPAN_16M
+CARRY_SIZE = 128 * SPAN_16M
 PAGE_TENANT = 3
 PAGE_BASE = 0x10_8000_0000
 PAGE_SIZE = 0x1000_0000
@@ -62,6 +62,12 @@ def model_a(n):
     return [bc.lstm(8 * n, 4 * n, 4 * n, 2 * n, bc.INT8),
             bc.gru(4 * n, 4 * n, 2 * n, 3 * n, bc.INT4),
             bc.plstm(4 * n, 6 * n, 4 * n, 2 * n, n, 3 * n, bc.INT8, bc.INT4)]
+
+
+def model_wide(n):
+    """Vectors and cell-record parts longer than the operand loader's 64-beat requests."""
+    return [bc.lstm(24 * n, 18 * n, 2 * n, 2 * n, bc.INT8),
+            bc.gru(18 * n, 18 * n, 2 * n, 2 * n, bc.INT4)]
 
 
 def model_b(n):
@@ -122,6 +128,31 @@ def job_regions(case, tenant, layers, frames, index, state_ptr=None):
             "scratch_ptr": scratch_ptr}
 
 
+def wide_regions(case, tenant, layers, frames, index):
+    """Regions of a two-layer wide stack with the boundary a few lines into a vector or part, so
+    that a later request of the same vector starts above it. Job index picks state part index."""
+    alloc = case.tenants[tenant]["alloc"]
+    rng = case.rng
+    state_bytes, scratch_bytes, out_bytes = bc.region_sizes(layers, frames)
+    width_in = layers[0]["I"]
+    out_widths = [bc.widths(layer["type"], layer["H"], layer["P"])[1] for layer in layers]
+
+    input_ptr = alloc.take(LINE * frames * width_in, cut=width_in + 1 + index)
+    bc.random_columns(rng, case.image, input_ptr, frames * width_in)
+    output_ptr = alloc.take(out_bytes, cut=out_widths[-1] + 2 + index)
+    first, _ = state_parts(layers)[index]
+    state_ptr = alloc.take(state_bytes, cut=first + (1, 64, 5, 66)[index])
+    offset = state_ptr
+    for layer in layers:
+        recurrent, _, cells = bc.widths(layer["type"], layer["H"], layer["P"])
+        bc.random_columns(rng, case.image, offset, recurrent)
+        bc.random_cells(rng, case.image, offset + LINE * recurrent, cells)
+        offset += LINE * (recurrent + 2 * cells)
+    scratch_ptr = alloc.take(scratch_bytes, cut=out_widths[0] * (1 + index % 2) + 3)
+    return {"input_ptr": input_ptr, "output_ptr": output_ptr, "state_ptr": state_ptr,
+            "scratch_ptr": scratch_ptr}
+
+
 def crossing_tenant(case, tenant, base, size, granule, avoid=None, jobs=10):
     """Tenant whose window, rings and allocator are placed for crossings."""
     info = case.tenant(tenant, jobs_max=jobs)
@@ -134,11 +165,12 @@ def crossing_tenant(case, tenant, base, size, granule, avoid=None, jobs=10):
     return info
 
 
-def crossing_jobs(case, tenant, first_group):
-    """Six jobs of an INT8 and INT4 stack with a state part each, two of the other stack, and
-    two jobs of a second doorbell that read the state the first ones left."""
+def crossing_jobs(case, tenant, wide=False):
+    """Six jobs of an INT8 and INT4 stack with a state part each, two of the other stack, four of
+    the wide stack if asked, and two jobs of a second doorbell that read the state the first ones
+    left."""
     n = case.lanes
-    group = first_group
+    group = 0
     jobs = []
     for specs, count in ((model_a(n), 6), (model_b(n), 2)):
         model_ptr, layers = case.model(tenant, specs)
@@ -151,6 +183,13 @@ def crossing_jobs(case, tenant, first_group):
                      reset=bc.random_bits(case.rng, case.streams))
             jobs.append((group, model_ptr, layers, regions, index))
             group += 1
+    if wide:
+        model_ptr, layers = case.model(tenant, model_wide(n))
+        for index in range(4):
+            regions = wide_regions(case, tenant, layers, FRAMES, index)
+            case.job(tenant, model_ptr, regions, FRAMES, group=group,
+                     reset=bc.random_bits(case.rng, case.streams))
+            group += 1
     for group, model_ptr, layers, regions, index in (jobs[1], jobs[6]):
         follow = job_regions(case, tenant, layers, FRAMES, index + 2, state_ptr=regions["state_ptr"])
         case.job(tenant, model_ptr, follow, FRAMES, group=group, reset=0, batch=1)
@@ -159,13 +198,13 @@ def crossing_jobs(case, tenant, first_group):
 
 def carry_case(size, seed=531):
     case = bc.Case(size, seed)
-    crossing_tenant(case, CARRY_TENANT, CARRY_BASE, CARRY_SIZE, SPAN_16M)
-    _, _, layers, regions, _ = crossing_jobs(case, CARRY_TENANT, 0)[0]
+    crossing_tenant(case, CARRY_TENANT, CARRY_BASE, CARRY_SIZE, SPAN_16M, jobs=14)
+    _, _, layers, regions, _ = crossing_jobs(case, CARRY_TENANT, wide=True)[0]
     first = regions["input_ptr"]
     if not first < 1 << 36 < first + LINE * FRAMES * layers[0]["I"]:
         raise ValueError("the input of the first job does not cross 2^36")
     crossing_tenant(case, PAGE_TENANT, PAGE_BASE, PAGE_SIZE, PAGE, avoid=1 << 16)
-    crossing_jobs(case, PAGE_TENANT, 0)
+    crossing_jobs(case, PAGE_TENANT)
     return case
 
 
