@@ -8,6 +8,8 @@ module tb_top;
   // Test bodies
   `include "accuracy/test_accuracy.svh"
   `include "accuracy_full/test_accuracy_full.svh"
+  `include "addr_carry/test_addr_carry.svh"
+  `include "addr_carry_full/test_addr_carry_full.svh"
   `include "bandwidth/test_bandwidth.svh"
   `include "block_reset/test_block_reset.svh"
   `include "bucket_limit/test_bucket_limit.svh"
@@ -44,6 +46,8 @@ module tb_top;
     if (!(test inside {
         "accuracy",
         "accuracy_full",
+        "addr_carry",
+        "addr_carry_full",
         "bandwidth",
         "block_reset",
         "bucket_limit",
@@ -74,6 +78,8 @@ module tb_top;
   // process calling every body becomes a single C++ function too large for gcc.
   initial if (chosen("accuracy")) accuracy.test_accuracy();
   initial if (chosen("accuracy_full")) accuracy_full.test_accuracy_full();
+  initial if (chosen("addr_carry")) addr_carry.test_addr_carry();
+  initial if (chosen("addr_carry_full")) addr_carry_full.test_addr_carry_full();
   initial if (chosen("bandwidth")) bandwidth.test_bandwidth();
   initial if (chosen("block_reset")) block_reset.test_block_reset();
   initial if (chosen("bucket_limit")) bucket_limit.test_bucket_limit();
