@@ -1,19 +1,33 @@
+# The proof is cut in two at the weight group interface (bnp_wgrp_if). Task wdec proves
+# that bnp_wdec keeps the rules of row_count_groups.sv for every group the MAC array
+# takes, whatever its ready does. Task mac assumes exactly those rules, through the same
+# module, and proves the row counts and row order of bnp_mac. Neither task assumes
+# anything of the other unit beyond these rules, and each has its own invariants.
+[tasks]
+wdec
+mac
+
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D BNP_FORMAL --top row_count_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_ram_1p.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_env.sv row_count_check.sv row_count_aux.sv row_count_top.sv
-prep -top row_count_top
+wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
+wdec: prep -top row_count_wdec_top
+mac: read_slang -D BNP_FORMAL --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv
+mac: prep -top row_count_mac_top
 flatten
-# The request issuers, the weight RAM and the stream multipliers get free outputs, so
-# which beat is kept or faulted, what a buffered beat holds and every sum are left free,
-# more than the real units can do.
-cutpoint row_count_top/c:u_wdec.u_wgt_req.* row_count_top/c:u_wdec.u_bias_req.*
-cutpoint row_count_top/c:u_wdec.g_bank* row_count_top/c:u_mac.g_stream*
+# The request issuers and the weight RAM get free outputs, so which beat is kept or
+# faulted and what a buffered beat holds are left free. The group check result is free
+# as well, because a beat's contents are free anyway. The stream multipliers give free
+# sums.
+wdec: cutpoint row_count_wdec_top/c:u_wdec.u_wgt_req.* row_count_wdec_top/c:u_wdec.u_bias_req.*
+wdec: cutpoint row_count_wdec_top/c:u_wdec.g_bank*
+wdec: cutpoint row_count_wdec_top/w:u_wdec.u_unpack.chk_error
+mac: cutpoint row_count_mac_top/c:u_mac.g_stream*
 opt_clean
 
 [files]
@@ -32,7 +46,9 @@ opt_clean
 ../../../rtl/bnp_mac_tree.sv
 ../../../rtl/bnp_mac_stream.sv
 ../../../rtl/bnp_mac.sv
+row_count_pkg.sv
 row_count_env.sv
-row_count_check.sv
-row_count_aux.sv
-row_count_top.sv
+row_count_groups.sv
+row_count_rows.sv
+row_count_wdec_top.sv
+row_count_mac_top.sv

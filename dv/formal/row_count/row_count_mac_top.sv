@@ -1,0 +1,422 @@
+// MAC array half of the row count proof: bnp_mac alone, with free step commands, kills,
+// operand buffer state and row acceptance, and a group stream held to the rules that
+// the decoder half proves
+module row_count_mac_top
+  import bnp_pkg::*;
+  import row_count_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  cmd_valid,
+    input step_cmd_t             cmd,
+    input logic                  kill_valid,
+    input logic      [TAG_W-1:0] kill_tag,
+
+    input logic    grp_valid,
+    input wgroup_t group,
+
+    input logic             gate_ready,
+    input logic [TAG_W-1:0] gate_tag,
+    input logic             gate_half,
+    input logic             proj_ready,
+    input logic [TAG_W-1:0] proj_tag,
+    input logic             proj_half,
+    input logic             row_ready
+);
+
+  // One reset in the first cycle, free resets after it
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  bnp_step_if step ();
+  bnp_wgrp_if grp ();
+  bnp_opread_if rd ();
+  bnp_row_if row ();
+
+  assign step.cmd_valid = cmd_valid;
+  assign step.cmd = cmd;
+  assign step.kill_valid = kill_valid;
+  assign step.kill_tag = kill_tag;
+
+  assign grp.valid = grp_valid;
+  assign grp.group = group;
+
+  assign rd.rd_data = '0;
+  assign rd.gate_ready = gate_ready;
+  assign rd.gate_tag = gate_tag;
+  assign rd.gate_half = gate_half;
+  assign rd.proj_ready = proj_ready;
+  assign rd.proj_tag = proj_tag;
+  assign rd.proj_half = proj_half;
+  assign row.ready = row_ready;
+
+  bnp_mac u_mac (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .grp  (grp),
+      .rd   (rd),
+      .row  (row)
+  );
+
+  // The weight decoder's side of the scheduler rules is left out, which allows more
+  row_count_env u_env (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (cmd_valid),
+      .cmd       (cmd),
+      .wdec_ready(step.cmd_ready),
+      .mac_ready (step.cmd_ready),
+      .wdec_done (step.done_valid),
+      .wdec_tag  (step.done_tag),
+      .mac_done  (step.done_valid),
+      .mac_tag   (step.done_tag)
+  );
+
+  row_count_groups #(
+      .ASSUME_RULES(1'b1)
+  ) u_groups (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (cmd_valid),
+      .cmd       (cmd),
+      .kill_valid(kill_valid),
+      .kill_tag  (kill_tag),
+      .grp_valid (grp.valid),
+      .grp_ready (grp.ready),
+      .group     (grp.group)
+  );
+
+  row_count_rows u_rows (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (cmd_valid),
+      .cmd        (cmd),
+      .fields     (u_groups.fields),
+      .acc_valid  (u_mac.stage_valid[4]),
+      .acc_tag    (u_mac.stage[4].tag),
+      .acc_sor    (u_mac.stage[4].sor),
+      .acc_eor    (u_mac.stage[4].eor),
+      .acc_meta   (u_mac.stage[4].meta),
+      .row_valid  (row.valid),
+      .row_ready  (row.ready),
+      .row_meta   (row.meta),
+      .done_valid (step.done_valid),
+      .done_tag   (step.done_tag),
+      .done_status(step.done_status)
+  );
+
+  // Auxiliary invariants of the induction
+
+  // Same sizes as in bnp_mac
+  localparam int SKID_BY_SIZE = 4096 / (STREAMS * 2 * ACC_W);
+  localparam int SKID_ROWS = (SKID_BY_SIZE < 1) ? 1 : ((SKID_BY_SIZE > 8) ? 8 : SKID_BY_SIZE);
+  localparam int SKID_PTR_W = (SKID_ROWS > 1) ? $clog2(SKID_ROWS) : 1;
+  localparam int PIPE_STAGES = 5;
+
+  // Slots oldest first: hold, skid rows, bias, accumulator run, stages, issue, skid group
+  localparam int SLOT_BIAS = SKID_ROWS + 1;
+  localparam int SLOT_RUN = SKID_ROWS + 2;
+  localparam int SLOT_STAGE = SKID_ROWS + 3;
+  localparam int SLOT_S0 = SLOT_STAGE + PIPE_STAGES;
+  localparam int SLOT_SPARE = SLOT_S0 + 1;
+  localparam int SLOTS = SLOT_SPARE + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic row;
+    logic sor;
+    logic eor;
+    row_meta_t meta;
+    logic [TAG_W-1:0] tag;
+    logic [K_W-1:0] count;
+  } slot_t;
+
+  // MAC array state
+  logic [1:0] valid;
+  logic [1:0][TAG_W-1:0] entry_tag;
+  logic [1:0] dead;
+  logic [1:0] plstm;
+  logic [1:0] finished;
+  logic [1:0] finish;
+  logic [1:0] failed;
+  logic spare_valid;
+  wgroup_t spare;
+  logic s0_valid;
+  logic s0_take;
+  wgroup_t s0;
+  logic [PIPE_STAGES-1:0] stage_valid;
+  logic [PIPE_STAGES-1:0][TAG_W-1:0] stage_tag;
+  logic [PIPE_STAGES-1:0] stage_sor;
+  logic [PIPE_STAGES-1:0] stage_eor;
+  row_meta_t [PIPE_STAGES-1:0] stage_meta;
+  logic bias_valid;
+  row_meta_t bias_meta;
+  logic hold_valid;
+  row_meta_t hold_meta;
+  logic [SKID_ROWS-1:0] skid_valid;
+  row_meta_t [SKID_ROWS-1:0] skid_meta;
+  logic [SKID_PTR_W-1:0] skid_rd;
+  logic [SKID_PTR_W-1:0] skid_wr;
+  logic [SKID_PTR_W:0] skid_count;
+  logic [SKID_PTR_W+1:0] owed;
+
+  assign valid = u_mac.valid;
+  assign entry_tag = u_mac.entry_tag;
+  assign dead = u_mac.dead;
+  assign plstm = u_mac.entry_plstm;
+  assign finished = u_mac.u_queue.finished;
+  assign finish = u_mac.finish;
+  assign failed = u_mac.u_queue.failed;
+  assign spare_valid = u_mac.spare_valid;
+  assign spare = u_mac.spare;
+  assign s0_valid = u_mac.s0_valid;
+  assign s0_take = u_mac.s0_take;
+  assign s0 = u_mac.s0;
+  assign stage_valid = u_mac.stage_valid;
+  assign bias_valid = u_mac.bias_valid;
+  assign bias_meta = u_mac.bias_meta;
+  assign hold_valid = u_mac.hold_valid;
+  assign hold_meta = u_mac.hold.meta;
+  assign skid_valid = u_mac.skid_valid;
+  assign skid_rd = u_mac.skid_rd;
+  assign skid_wr = u_mac.skid_wr;
+  assign skid_count = u_mac.skid_count;
+  assign owed = u_mac.owed;
+
+  for (genvar i = 0; i < PIPE_STAGES; i++) begin : g_stage
+    assign stage_tag[i] = u_mac.stage[i].tag;
+    assign stage_sor[i] = u_mac.stage[i].sor;
+    assign stage_eor[i] = u_mac.stage[i].eor;
+    assign stage_meta[i] = u_mac.stage[i].meta;
+  end
+
+  for (genvar k = 0; k < SKID_ROWS; k++) begin : g_skid
+    assign skid_meta[k] = u_mac.skid_meta[k];
+  end
+
+  // Interface and checker state
+  fields_t [STEP_TAGS-1:0] fields;
+  logic [STEP_TAGS-1:0] open;
+  logic [STEP_TAGS-1:0] final_taken;
+  logic [STEP_TAGS-1:0] row_open;
+  row_meta_t [STEP_TAGS-1:0] next_meta;
+  logic last_open;
+  logic [TAG_W-1:0] last_tag;
+  logic [K_W-1:0] last_count;
+  logic [K_W-1:0] take_count;
+
+  assign fields = u_groups.fields;
+  assign open = u_groups.open;
+  assign final_taken = u_groups.final_taken;
+  assign row_open = u_groups.row_open;
+  assign next_meta = u_groups.next_meta;
+  assign last_open = u_groups.last_open;
+  assign last_tag = u_groups.last_tag;
+  assign last_count = u_groups.last_count;
+  assign take_count = u_groups.take_count;
+
+  // Group counts carried with each group
+  logic [K_W-1:0] spare_count;
+  logic [K_W-1:0] s0_count;
+  logic [PIPE_STAGES-1:0][K_W-1:0] stage_count;
+
+  always_ff @(posedge clk) begin
+    if (s0_take) begin
+      s0_count <= spare_valid ? spare_count : take_count;
+    end
+    if (!s0_take && !spare_valid && grp.valid) begin
+      spare_count <= take_count;
+    end
+    stage_count <= {stage_count[PIPE_STAGES-2:0], s0_count};
+  end
+
+  function automatic logic tag_dead(input logic [TAG_W-1:0] t);
+    return (valid[0] && dead[0] && (entry_tag[0] == t)) ||
+        (valid[1] && dead[1] && (entry_tag[1] == t));
+  endfunction
+
+  function automatic logic tag_held(input logic [TAG_W-1:0] t);
+    return (valid[0] && (entry_tag[0] == t)) || (valid[1] && (entry_tag[1] == t));
+  endfunction
+
+  function automatic slot_t row_slot(input logic slot_valid, input row_meta_t meta);
+    return '{valid: slot_valid, row: 1'b1, sor: 1'b0, eor: 1'b1, meta: meta, tag: meta.tag,
+             count: groups_of(fields[meta.tag], meta)};
+  endfunction
+
+  slot_t [SLOTS-1:0] slot;
+
+  always_comb begin
+    slot = '0;
+    slot[0] = row_slot(hold_valid, hold_meta);
+    for (int k = 0; k < SKID_ROWS; k++) begin
+      slot[1+k] = row_slot(k < 32'(skid_count), skid_meta[SKID_PTR_W'(skid_rd + SKID_PTR_W'(k))]);
+    end
+    slot[SLOT_BIAS] = row_slot(bias_valid, bias_meta);
+    slot[SLOT_RUN] = '{valid: u_rows.acc_open && tag_held(u_rows.run_tag), row: 1'b0,
+                       sor: u_rows.acc_count == K_W'(1), eor: 1'b0, meta: u_rows.run_meta,
+                       tag: u_rows.run_tag, count: u_rows.acc_count};
+    for (int i = 0; i < PIPE_STAGES; i++) begin
+      slot[SLOT_STAGE+i] = '{valid: stage_valid[PIPE_STAGES-1-i], row: 1'b0,
+                             sor: stage_sor[PIPE_STAGES-1-i], eor: stage_eor[PIPE_STAGES-1-i],
+                             meta: stage_meta[PIPE_STAGES-1-i], tag: stage_tag[PIPE_STAGES-1-i],
+                             count: stage_count[PIPE_STAGES-1-i]};
+    end
+    slot[SLOT_S0] = '{valid: s0_valid, row: 1'b0, sor: s0.sor, eor: s0.eor, meta: s0.row,
+                      tag: s0.tag, count: s0_count};
+    slot[SLOT_SPARE] = '{valid: spare_valid, row: 1'b0, sor: spare.sor, eor: spare.eor,
+                         meta: spare.row, tag: spare.tag, count: spare_count};
+  end
+
+  // Queue entries and their steps
+  always_comb begin
+    if (rst_n) begin
+      for (int e = 0; e < 2; e++) begin
+        if (valid[e]) begin
+          assert (u_env.mac_busy[entry_tag[e]]);
+          assert (fields_ok(fields[entry_tag[e]]));
+          if (open[entry_tag[e]]) begin
+            assert (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
+                (next_meta[entry_tag[e]].tag == entry_tag[e]));
+          end
+          assert (plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM));
+          assert (open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]));
+          if (finished[e] || finish[e]) begin
+            assert (u_rows.out_done[entry_tag[e]]);
+          end
+          if (u_rows.out_done[entry_tag[e]]) begin
+            assert (final_taken[entry_tag[e]]);
+          end
+        end
+        assert (!failed[e]);
+      end
+      assert (!(valid[0] && valid[1] && (entry_tag[0] == entry_tag[1])));
+      assert (!step.done_valid || (u_env.mac_busy[step.done_tag] &&
+          !(valid[0] && (entry_tag[0] == step.done_tag)) &&
+          !(valid[1] && (entry_tag[1] == step.done_tag))));
+      for (int t = 0; t < STEP_TAGS; t++) begin
+        assert (!open[t] || tag_held(TAG_W'(t)));
+        assert (!final_taken[t] || (!open[t] && !row_open[t]));
+      end
+    end
+  end
+
+  // Every item belongs to a step in the queue and is a group or row that step can have
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (slot[k].valid) begin
+          assert (tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag));
+          assert (row_ok(fields[slot[k].tag], slot[k].meta));
+          assert ((slot[k].count != '0) &&
+              (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta)));
+          assert (slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))));
+          assert (slot[k].eor == (slot[k].count == groups_of(fields[slot[k].tag], slot[k].meta)));
+        end
+      end
+      if (s0_valid) begin
+        assert (s0.phase == phase_of(s0.row));
+      end
+      if (spare_valid) begin
+        assert (spare.phase == phase_of(spare.row));
+      end
+      a_run_tag : assert (!u_rows.acc_open || (u_rows.run_meta.tag == u_rows.run_tag));
+    end
+  end
+
+  // Groups reach the accumulators as one row at a time: a group that does not start a
+  // row continues the group before it. Groups of a killed step past the issue stage
+  // still reach the accumulators.
+  always_comb begin
+    if (rst_n) begin
+      logic seen;
+      slot_t ahead;
+      seen = 1'b0;
+      ahead = '0;
+      for (int k = SLOT_RUN; k < SLOTS; k++) begin
+        if (slot[k].valid && ((k < SLOT_S0) || !tag_dead(slot[k].tag))) begin
+          if (!slot[k].sor && (k != SLOT_RUN)) begin
+            assert (seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
+                (slot[k].meta == ahead.meta) && (slot[k].count == ahead.count + 1'b1));
+          end
+          seen = 1'b1;
+          ahead = slot[k];
+        end
+      end
+
+      // The last group taken is the newest one inside
+      if (last_open && open[last_tag]) begin
+        assert (seen && (ahead.tag == last_tag) && !ahead.eor &&
+            (ahead.meta == next_meta[last_tag]) && (ahead.count == last_count));
+      end
+    end
+  end
+
+  // The items of a live step, oldest first, continue its row sequence from the next row
+  // to leave the array up to its place at the interface
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < STEP_TAGS; t++) begin
+        logic seen;
+        slot_t ahead;
+        seen = 1'b0;
+        ahead = '0;
+        if (tag_held(TAG_W'(t)) && !tag_dead(TAG_W'(t))) begin
+          for (int k = 0; k < SLOTS; k++) begin
+            if (slot[k].valid && (slot[k].tag == TAG_W'(t))) begin
+              if (!seen) begin
+                assert (!u_rows.out_done[t] && (slot[k].meta == u_rows.out_next[t]));
+              end else if (ahead.eor) begin
+                assert (!final_of(fields[t], ahead.meta) &&
+                    (slot[k].meta == next_row(fields[t], ahead.meta)) &&
+                    (slot[k].row || slot[k].sor || (k == SLOT_RUN)));
+              end else begin
+                assert ((slot[k].meta == ahead.meta) && !slot[k].row && !slot[k].sor &&
+                    (slot[k].count == ahead.count + 1'b1));
+              end
+              seen = 1'b1;
+              ahead = slot[k];
+            end
+          end
+          if (!seen) begin
+            assert (row_open[t] ? (u_rows.out_next[t] == next_meta[t]) :
+                (final_taken[t] ? u_rows.out_done[t] :
+                                  (!u_rows.out_done[t] && (u_rows.out_next[t] == next_meta[t]))));
+          end else if (ahead.eor) begin
+            // a row may have been left open behind it by a step the decoder stopped
+            assert (final_of(fields[t], ahead.meta) ? final_taken[t] :
+                (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta))));
+          end else begin
+            assert (row_open[t] && (next_meta[t] == ahead.meta));
+          end
+        end
+      end
+    end
+  end
+
+  // Skid rows, and a row credit for every row past its last read
+  always_comb begin
+    if (rst_n) begin
+      a_owed : assert (32'(owed) == 32'($countones(stage_valid & stage_eor)) + 32'(bias_valid) +
+          32'(skid_count) + 32'(hold_valid));
+      a_owed_max : assert (32'(owed) <= SKID_ROWS + 1);
+      a_skid_count : assert (32'(skid_count) <= SKID_ROWS);
+      a_skid_ptr : assert (skid_wr == skid_rd + SKID_PTR_W'(skid_count));
+      for (int k = 0; k < SKID_ROWS; k++) begin
+        assert (skid_valid[SKID_PTR_W'(skid_rd + SKID_PTR_W'(k))] == (k < 32'(skid_count)));
+      end
+    end
+  end
+
+endmodule
