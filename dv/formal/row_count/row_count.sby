@@ -4,12 +4,16 @@
 # module, and proves the row counts and row order of bnp_mac. Neither task assumes
 # anything of the other unit beyond these rules, and each has its own invariants.
 [tasks]
-wdec
-mac
+wdec prove
+mac prove
+wdec_cover cover wdec
+mac_cover cover mac
 
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla

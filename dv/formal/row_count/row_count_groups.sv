@@ -28,15 +28,15 @@ module row_count_groups
   row_meta_t [STEP_TAGS-1:0] next_meta;
 
   // Last group taken
-  logic last_open;
-  logic [TAG_W-1:0] last_tag;
-  logic [K_W-1:0] last_count;
+  logic                      last_open;
+  logic      [    TAG_W-1:0] last_tag;
+  logic      [      K_W-1:0] last_count;
 
-  logic take;
-  logic [TAG_W-1:0] tag;
-  logic [K_W-1:0] take_count;
-  logic [K_W-1:0] take_groups;
-  logic take_final;
+  logic                      take;
+  logic      [    TAG_W-1:0] tag;
+  logic      [      K_W-1:0] take_count;
+  logic      [      K_W-1:0] take_groups;
+  logic                      take_final;
 
   assign take = grp_valid && grp_ready;
   assign tag = group.tag;
@@ -94,14 +94,14 @@ module row_count_groups
   logic rule_count;
   logic rule_eor;
 
-  assign rule_tag = group.row.tag == tag;
-  assign rule_open = open[tag];
+  assign rule_tag   = group.row.tag == tag;
+  assign rule_open  = open[tag];
   assign rule_order = group.row == next_meta[tag];
   assign rule_phase = group.phase == phase_of(group.row);
   assign rule_start = group.sor == !row_open[tag];
-  assign rule_run = group.sor || (last_open && (last_tag == tag));
+  assign rule_run   = group.sor || (last_open && (last_tag == tag));
   assign rule_count = take_count <= take_groups;
-  assign rule_eor = group.eor == (take_count == take_groups);
+  assign rule_eor   = group.eor == (take_count == take_groups);
 
   if (ASSUME_RULES) begin : g_assume
     always_comb begin

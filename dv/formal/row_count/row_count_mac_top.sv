@@ -116,6 +116,15 @@ module row_count_mac_top
       .done_status(step.done_status)
   );
 
+  // The proof is not vacuous: a step is reported OK after its rows, and a row of a
+  // step leaves while a killed one drains
+  always_comb begin
+    if (rst_n) begin
+      c_done_ok : cover (step.done_valid && (step.done_status == ST_OK));
+      c_row_past_kill : cover (row.valid && row.ready && (u_mac.dead != '0));
+    end
+  end
+
   // Auxiliary invariants of the induction
 
   // Same sizes as in bnp_mac
@@ -195,9 +204,9 @@ module row_count_mac_top
   assign owed = u_mac.owed;
 
   for (genvar i = 0; i < PIPE_STAGES; i++) begin : g_stage
-    assign stage_tag[i] = u_mac.stage[i].tag;
-    assign stage_sor[i] = u_mac.stage[i].sor;
-    assign stage_eor[i] = u_mac.stage[i].eor;
+    assign stage_tag[i]  = u_mac.stage[i].tag;
+    assign stage_sor[i]  = u_mac.stage[i].sor;
+    assign stage_eor[i]  = u_mac.stage[i].eor;
     assign stage_meta[i] = u_mac.stage[i].meta;
   end
 
@@ -251,8 +260,17 @@ module row_count_mac_top
   endfunction
 
   function automatic slot_t row_slot(input logic slot_valid, input row_meta_t meta);
-    return '{valid: slot_valid, row: 1'b1, sor: 1'b0, eor: 1'b1, meta: meta, tag: meta.tag,
-             count: groups_of(fields[meta.tag], meta)};
+    return
+    '{
+        valid: slot_valid,
+        row: 1'b1,
+        sor: 1'b0,
+        eor: 1'b1,
+        meta: meta,
+        tag: meta.tag,
+        count: groups_of(fields[meta.tag], meta)
+    }
+    ;
   endfunction
 
   slot_t [SLOTS-1:0] slot;
@@ -261,22 +279,47 @@ module row_count_mac_top
     slot = '0;
     slot[0] = row_slot(hold_valid, hold_meta);
     for (int k = 0; k < SKID_ROWS; k++) begin
-      slot[1+k] = row_slot(k < 32'(skid_count), skid_meta[SKID_PTR_W'(skid_rd + SKID_PTR_W'(k))]);
+      slot[1+k] = row_slot(k < 32'(skid_count), skid_meta[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))]);
     end
     slot[SLOT_BIAS] = row_slot(bias_valid, bias_meta);
-    slot[SLOT_RUN] = '{valid: u_rows.acc_open && tag_held(u_rows.run_tag), row: 1'b0,
-                       sor: u_rows.acc_count == K_W'(1), eor: 1'b0, meta: u_rows.run_meta,
-                       tag: u_rows.run_tag, count: u_rows.acc_count};
+    slot[SLOT_RUN] = '{
+        valid: u_rows.acc_open && tag_held(u_rows.run_tag),
+        row: 1'b0,
+        sor: u_rows.acc_count == K_W'(1),
+        eor: 1'b0,
+        meta: u_rows.run_meta,
+        tag: u_rows.run_tag,
+        count: u_rows.acc_count
+    };
     for (int i = 0; i < PIPE_STAGES; i++) begin
-      slot[SLOT_STAGE+i] = '{valid: stage_valid[PIPE_STAGES-1-i], row: 1'b0,
-                             sor: stage_sor[PIPE_STAGES-1-i], eor: stage_eor[PIPE_STAGES-1-i],
-                             meta: stage_meta[PIPE_STAGES-1-i], tag: stage_tag[PIPE_STAGES-1-i],
-                             count: stage_count[PIPE_STAGES-1-i]};
+      slot[SLOT_STAGE+i] = '{
+          valid: stage_valid[PIPE_STAGES-1-i],
+          row: 1'b0,
+          sor: stage_sor[PIPE_STAGES-1-i],
+          eor: stage_eor[PIPE_STAGES-1-i],
+          meta: stage_meta[PIPE_STAGES-1-i],
+          tag: stage_tag[PIPE_STAGES-1-i],
+          count: stage_count[PIPE_STAGES-1-i]
+      };
     end
-    slot[SLOT_S0] = '{valid: s0_valid, row: 1'b0, sor: s0.sor, eor: s0.eor, meta: s0.row,
-                      tag: s0.tag, count: s0_count};
-    slot[SLOT_SPARE] = '{valid: spare_valid, row: 1'b0, sor: spare.sor, eor: spare.eor,
-                         meta: spare.row, tag: spare.tag, count: spare_count};
+    slot[SLOT_S0] = '{
+        valid: s0_valid,
+        row: 1'b0,
+        sor: s0.sor,
+        eor: s0.eor,
+        meta: s0.row,
+        tag: s0.tag,
+        count: s0_count
+    };
+    slot[SLOT_SPARE] = '{
+        valid: spare_valid,
+        row: 1'b0,
+        sor: spare.sor,
+        eor: spare.eor,
+        meta: spare.row,
+        tag: spare.tag,
+        count: spare_count
+    };
   end
 
   // Queue entries and their steps
@@ -288,7 +331,7 @@ module row_count_mac_top
           assert (fields_ok(fields[entry_tag[e]]));
           if (open[entry_tag[e]]) begin
             assert (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
-                (next_meta[entry_tag[e]].tag == entry_tag[e]));
+                    (next_meta[entry_tag[e]].tag == entry_tag[e]));
           end
           assert (plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM));
           assert (open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]));
@@ -318,9 +361,10 @@ module row_count_mac_top
       for (int k = 0; k < SLOTS; k++) begin
         if (slot[k].valid) begin
           assert (tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag));
+          assert (!u_rows.out_done[slot[k].tag]);
           assert (row_ok(fields[slot[k].tag], slot[k].meta));
-          assert ((slot[k].count != '0) &&
-              (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta)));
+          assert (slot[k].count != '0);
+          assert (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta));
           assert (slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))));
           assert (slot[k].eor == (slot[k].count == groups_of(fields[slot[k].tag], slot[k].meta)));
         end
@@ -340,9 +384,9 @@ module row_count_mac_top
   // still reach the accumulators.
   always_comb begin
     if (rst_n) begin
-      logic seen;
+      logic  seen;
       slot_t ahead;
-      seen = 1'b0;
+      seen  = 1'b0;
       ahead = '0;
       for (int k = SLOT_RUN; k < SLOTS; k++) begin
         if (slot[k].valid && ((k < SLOT_S0) || !tag_dead(slot[k].tag))) begin
@@ -350,7 +394,7 @@ module row_count_mac_top
             assert (seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
                 (slot[k].meta == ahead.meta) && (slot[k].count == ahead.count + 1'b1));
           end
-          seen = 1'b1;
+          seen  = 1'b1;
           ahead = slot[k];
         end
       end
@@ -367,25 +411,27 @@ module row_count_mac_top
   // to leave the array up to its place at the interface
   always_comb begin
     if (rst_n) begin
-      for (int t = 0; t < STEP_TAGS; t++) begin
+      for (int e = 0; e < 2; e++) begin
+        logic [TAG_W-1:0] t;
         logic seen;
         slot_t ahead;
+        t = entry_tag[e];
         seen = 1'b0;
         ahead = '0;
-        if (tag_held(TAG_W'(t)) && !tag_dead(TAG_W'(t))) begin
+        if (valid[e] && !dead[e]) begin
           for (int k = 0; k < SLOTS; k++) begin
-            if (slot[k].valid && (slot[k].tag == TAG_W'(t))) begin
+            if (slot[k].valid && (slot[k].tag == t)) begin
               if (!seen) begin
                 assert (!u_rows.out_done[t] && (slot[k].meta == u_rows.out_next[t]));
               end else if (ahead.eor) begin
                 assert (!final_of(fields[t], ahead.meta) &&
-                    (slot[k].meta == next_row(fields[t], ahead.meta)) &&
-                    (slot[k].row || slot[k].sor || (k == SLOT_RUN)));
+                        (slot[k].meta == next_row(fields[t], ahead.meta)) &&
+                        (slot[k].row || slot[k].sor || (k == SLOT_RUN)));
               end else begin
                 assert ((slot[k].meta == ahead.meta) && !slot[k].row && !slot[k].sor &&
                     (slot[k].count == ahead.count + 1'b1));
               end
-              seen = 1'b1;
+              seen  = 1'b1;
               ahead = slot[k];
             end
           end
@@ -394,9 +440,12 @@ module row_count_mac_top
                 (final_taken[t] ? u_rows.out_done[t] :
                                   (!u_rows.out_done[t] && (u_rows.out_next[t] == next_meta[t]))));
           end else if (ahead.eor) begin
-            // a row may have been left open behind it by a step the decoder stopped
-            assert (final_of(fields[t], ahead.meta) ? final_taken[t] :
-                (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta))));
+            // A row may have been left open behind it by a step the decoder stopped.
+            if (final_of(fields[t], ahead.meta)) begin
+              assert (final_taken[t]);
+            end else begin
+              assert (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta)));
+            end
           end else begin
             assert (row_open[t] && (next_meta[t] == ahead.meta));
           end
@@ -408,13 +457,15 @@ module row_count_mac_top
   // Skid rows, and a row credit for every row past its last read
   always_comb begin
     if (rst_n) begin
-      a_owed : assert (32'(owed) == 32'($countones(stage_valid & stage_eor)) + 32'(bias_valid) +
-          32'(skid_count) + 32'(hold_valid));
+      a_owed :
+      assert (32'(owed) == 32'($countones(
+          stage_valid & stage_eor
+      )) + 32'(bias_valid) + 32'(skid_count) + 32'(hold_valid));
       a_owed_max : assert (32'(owed) <= SKID_ROWS + 1);
       a_skid_count : assert (32'(skid_count) <= SKID_ROWS);
       a_skid_ptr : assert (skid_wr == skid_rd + SKID_PTR_W'(skid_count));
       for (int k = 0; k < SKID_ROWS; k++) begin
-        assert (skid_valid[SKID_PTR_W'(skid_rd + SKID_PTR_W'(k))] == (k < 32'(skid_count)));
+        assert (skid_valid[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == (k < 32'(skid_count)));
       end
     end
   end

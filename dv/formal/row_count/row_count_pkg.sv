@@ -55,11 +55,11 @@ package row_count_pkg;
   function automatic row_meta_t first_row(input logic [TAG_W-1:0] tag, input fields_t fields,
                                           input logic proj);
     row_meta_t result;
-    result.tag = tag;
-    result.gate = '0;
+    result.tag   = tag;
+    result.gate  = '0;
     result.index = '0;
-    result.kind = proj ? RK_PROJ : ((fields.ltype == LT_FC) ? RK_FC : RK_GATE);
-    result.last = last_of(fields, result);
+    result.kind  = proj ? RK_PROJ : ((fields.ltype == LT_FC) ? RK_FC : RK_GATE);
+    result.last  = last_of(fields, result);
     return result;
   endfunction
 
@@ -84,14 +84,21 @@ package row_count_pkg;
   function automatic logic row_ok(input fields_t fields, input row_meta_t meta);
     case (meta.kind)
       RK_GATE:
-      return (fields.ltype != LT_FC) && (meta.gate <= last_gate_of(fields.ltype)) &&
-          (meta.index < fields.cells) && (meta.last == last_of(fields, meta));
+      return (fields.ltype != LT_FC) && (meta.gate <= last_gate_of(
+          fields.ltype
+      )) && (meta.index < fields.cells) && (meta.last == last_of(
+          fields, meta
+      ));
       RK_FC:
       return (fields.ltype == LT_FC) && (meta.gate == '0) && (meta.index < fields.gate_rows) &&
-          (meta.last == last_of(fields, meta));
+          (meta.last == last_of(
+          fields, meta
+      ));
       RK_PROJ:
       return (fields.ltype == LT_PLSTM) && (meta.gate == '0) && (meta.index < fields.proj_rows) &&
-          (meta.last == last_of(fields, meta));
+          (meta.last == last_of(
+          fields, meta
+      ));
       default: return 1'b0;
     endcase
   endfunction

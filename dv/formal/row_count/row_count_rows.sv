@@ -8,25 +8,25 @@ module row_count_rows
     input logic clk,
     input logic rst_n,
 
-    input logic                    cmd_valid,
-    input step_cmd_t               cmd,
-    input fields_t [STEP_TAGS-1:0] fields,
+    input logic                      cmd_valid,
+    input step_cmd_t                 cmd,
+    input fields_t   [STEP_TAGS-1:0] fields,
 
     // Groups at the accumulate stage
-    input logic             acc_valid,
-    input logic [TAG_W-1:0] acc_tag,
-    input logic             acc_sor,
-    input logic             acc_eor,
-    input row_meta_t        acc_meta,
+    input logic                  acc_valid,
+    input logic      [TAG_W-1:0] acc_tag,
+    input logic                  acc_sor,
+    input logic                  acc_eor,
+    input row_meta_t             acc_meta,
 
     // Rows taken from the array
     input logic      row_valid,
     input logic      row_ready,
     input row_meta_t row_meta,
 
-    input logic             done_valid,
-    input logic [TAG_W-1:0] done_tag,
-    input status_e          done_status
+    input logic                done_valid,
+    input logic    [TAG_W-1:0] done_tag,
+    input status_e             done_status
 );
 
   // Group runs at the accumulate stage
@@ -37,7 +37,7 @@ module row_count_rows
   logic [K_W-1:0] acc_next;
   logic [K_W-1:0] acc_groups;
 
-  assign acc_next = acc_sor ? K_W'(1) : acc_count + 1'b1;
+  assign acc_next   = acc_sor ? K_W'(1) : acc_count + 1'b1;
   assign acc_groups = groups_of(fields[acc_tag], acc_meta);
 
   always_ff @(posedge clk) begin
@@ -45,9 +45,9 @@ module row_count_rows
       acc_open <= 1'b0;
     end else begin
       if (acc_valid) begin
-        acc_open <= !acc_eor;
-        run_tag <= acc_tag;
-        run_meta <= acc_meta;
+        acc_open  <= !acc_eor;
+        run_tag   <= acc_tag;
+        run_meta  <= acc_meta;
         acc_count <= acc_next;
       end
       if (cmd_valid && (cmd.tag == (acc_valid ? acc_tag : run_tag))) begin

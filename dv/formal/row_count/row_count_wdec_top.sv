@@ -14,15 +14,15 @@ module row_count_wdec_top
     input logic                  kill_valid,
     input logic      [TAG_W-1:0] kill_tag,
 
-    input logic                  wgt_req_ready,
-    input logic                  wgt_beat_valid,
-    input logic [AXI_DATA_W-1:0] wgt_beat_data,
-    input logic                  wgt_beat_last,
-    input dma_err_e              wgt_beat_err,
-    input logic                  bias_req_ready,
-    input logic                  bias_beat_valid,
-    input logic                  bias_beat_last,
-    input dma_err_e              bias_beat_err,
+    input logic                      wgt_req_ready,
+    input logic                      wgt_beat_valid,
+    input logic     [AXI_DATA_W-1:0] wgt_beat_data,
+    input logic                      wgt_beat_last,
+    input dma_err_e                  wgt_beat_err,
+    input logic                      bias_req_ready,
+    input logic                      bias_beat_valid,
+    input logic                      bias_beat_last,
+    input dma_err_e                  bias_beat_err,
 
     input logic grp_ready
 );
@@ -104,6 +104,14 @@ module row_count_wdec_top
   always_comb begin
     if (rst_n && step.done_valid && (step.done_status == ST_OK)) begin
       a_done_final : assert (u_groups.final_taken[step.done_tag]);
+    end
+  end
+
+  // The proof is not vacuous: a step is reported OK, and a projection row ends
+  always_comb begin
+    if (rst_n) begin
+      c_done_ok : cover (step.done_valid && (step.done_status == ST_OK));
+      c_proj_row : cover (grp.valid && grp.ready && (grp.group.phase == PH_PROJ) && grp.group.eor);
     end
   end
 
@@ -218,26 +226,55 @@ module row_count_wdec_top
 
     out_count = out_group.sor ? K_W'(1) : last_count + 1'b1;
 
-    item[0] = '{valid: out_valid, index: out_index, sor: out_group.sor, eor: out_group.eor,
-                phase: out_group.phase, meta: out_group.row, tag: out_group.tag,
-                count: out_count};
-    item[1] = '{valid: chk_valid && !drop[chk_index], index: chk_index, sor: chk_group.sor,
-                eor: chk_group.eor, phase: chk_group.phase, meta: chk_group.row,
-                tag: chk_group.tag,
-                count: chk_group.sor ? K_W'(1) :
-                    ((out_valid && (out_index == chk_index)) ? out_count + 1'b1 :
-                                                               last_count + 1'b1)};
+    item[0] = '{
+        valid: out_valid,
+        index: out_index,
+        sor: out_group.sor,
+        eor: out_group.eor,
+        phase: out_group.phase,
+        meta: out_group.row,
+        tag: out_group.tag,
+        count: out_count
+    };
+    item[1] = '{
+        valid: chk_valid && !drop[chk_index],
+        index: chk_index,
+        sor: chk_group.sor,
+        eor: chk_group.eor,
+        phase: chk_group.phase,
+        meta: chk_group.row,
+        tag: chk_group.tag,
+        count:
+        chk_group.sor
+        ?
+        K_W'(1)
+        : (
+        (out_valid && (out_index == chk_index)) ? out_count + 1'b1 : last_count + 1'b1
+        )
+    };
     if (un_state == 2'd1) begin
-      item[2] = '{valid: !drop[un_index], index: un_index, sor: 1'b1, eor: 1'b0,
-                  phase: un_matrix ? PH_PROJ : PH_GATE,
-                  meta: first_row(entry_tag[un_index], fields[entry_tag[un_index]], un_matrix),
-                  tag: entry_tag[un_index], count: K_W'(1)};
+      item[2] = '{
+          valid: !drop[un_index],
+          index: un_index,
+          sor: 1'b1,
+          eor: 1'b0,
+          phase: un_matrix ? PH_PROJ : PH_GATE,
+          meta: first_row(entry_tag[un_index], fields[entry_tag[un_index]], un_matrix),
+          tag: entry_tag[un_index],
+          count: K_W'(1)
+      };
       item[2].eor = groups_of(fields[entry_tag[un_index]], item[2].meta) == K_W'(1);
     end else begin
-      item[2] = '{valid: (un_state == 2'd2) && !drop[un_index], index: un_index,
-                  sor: un_in_row == '0, eor: (un_in_row + 1'b1) == un_row_groups,
-                  phase: un_matrix ? PH_PROJ : PH_GATE, meta: un_meta,
-                  tag: entry_tag[un_index], count: un_in_row + 1'b1};
+      item[2] = '{
+          valid: (un_state == 2'd2) && !drop[un_index],
+          index: un_index,
+          sor: un_in_row == '0,
+          eor: (un_in_row + 1'b1) == un_row_groups,
+          phase: un_matrix ? PH_PROJ : PH_GATE,
+          meta: un_meta,
+          tag: entry_tag[un_index],
+          count: un_in_row + 1'b1
+      };
     end
 
     for (int e = 0; e < 2; e++) begin
@@ -255,7 +292,7 @@ module row_count_wdec_top
           assert (fields_ok(fields[entry_tag[e]]));
           if (open[entry_tag[e]]) begin
             assert (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
-                (next_meta[entry_tag[e]].tag == entry_tag[e]));
+                    (next_meta[entry_tag[e]].tag == entry_tag[e]));
           end
           assert ((entry[e].ltype == fields[entry_tag[e]].ltype) &&
               (entry[e].gate_groups == fields[entry_tag[e]].gate_groups) &&
@@ -267,8 +304,8 @@ module row_count_wdec_top
           assert (final_taken[entry_tag[e]] == finished[e]);
           if (!unpacked[e] && !un_busy[e]) begin
             assert (!row_open[entry_tag[e]] && !in_pipe[e] &&
-                (next_meta[entry_tag[e]] == first_row(entry_tag[e], fields[entry_tag[e]], 1'b0)) &&
-                !(last_open && (last_tag == entry_tag[e])));
+                    (next_meta[entry_tag[e]] == first_row(entry_tag[e], fields[entry_tag[e]], 1'b0))
+                    && !(last_open && (last_tag == entry_tag[e])));
           end
           if (finished[e]) begin
             assert (unpacked[e] && !in_pipe[e]);
@@ -301,29 +338,34 @@ module row_count_wdec_top
       assert (un_state != 2'd3);
     end
     if (rst_n && (un_state == 2'd2)) begin
-      a_un_kind : assert (un_kind == (un_matrix ? RK_PROJ :
+      a_un_kind :
+      assert (un_kind == (un_matrix ? RK_PROJ :
           ((fields[un_meta.tag].ltype == LT_FC) ? RK_FC : RK_GATE)));
-      a_un_final : assert (un_final_matrix == (un_matrix || (fields[un_meta.tag].ltype != LT_PLSTM)));
-      a_un_groups : assert (un_row_groups == (un_matrix ? fields[un_meta.tag].proj_groups :
+      a_un_final :
+      assert (un_final_matrix == (un_matrix || (fields[un_meta.tag].ltype != LT_PLSTM)));
+      a_un_groups :
+      assert (un_row_groups == (un_matrix ? fields[un_meta.tag].proj_groups :
           fields[un_meta.tag].gate_groups));
       a_un_in_row : assert (un_in_row < un_row_groups);
-      a_un_last_gate : assert (un_last_gate == (un_matrix ? 2'd0 :
-          last_gate_of(fields[un_meta.tag].ltype)));
+      a_un_last_gate :
+      assert (un_last_gate == (un_matrix ? 2'd0 : last_gate_of(fields[un_meta.tag].ltype)));
       a_un_gate : assert (un_gate <= un_last_gate);
-      a_un_last_row : assert (un_last_row == (un_matrix ? fields[un_meta.tag].proj_rows :
+      a_un_last_row :
+      assert (un_last_row == (un_matrix ? fields[un_meta.tag].proj_rows :
           fields[un_meta.tag].gate_rows) - 1'b1);
       a_un_row : assert (un_row <= un_last_row);
-      a_un_count : assert (un_row == ((un_last_gate == 2'd3) ? {un_cell[ROW_W-3:0], 2'b00} :
+      a_un_count :
+      assert (un_row == ((un_last_gate == 2'd3) ? {un_cell[ROW_W-3:0], 2'b00} :
           ((un_last_gate == 2'd2) ? (un_cell + {un_cell[ROW_W-2:0], 1'b0}) : un_cell)) +
           ROW_W'(un_gate));
     end
     if (rst_n && out_valid) begin
-      a_out_final : assert (out_final == (out_group.eor &&
-          final_of(fields[out_group.tag], out_group.row)));
+      a_out_final :
+      assert (out_final == (out_group.eor && final_of(fields[out_group.tag], out_group.row)));
     end
     if (rst_n && chk_valid && !drop[chk_index]) begin
-      a_chk_final : assert (chk_final == (chk_group.eor &&
-          final_of(fields[chk_group.tag], chk_group.row)));
+      a_chk_final :
+      assert (chk_final == (chk_group.eor && final_of(fields[chk_group.tag], chk_group.row)));
     end
   end
 
@@ -356,7 +398,7 @@ module row_count_wdec_top
           if (found && (ahead.index == item[k].index)) begin
             if (ahead.eor) begin
               assert (item[k].sor && !final_of(fields[t], ahead.meta) &&
-                  (item[k].meta == next_row(fields[t], ahead.meta)));
+                      (item[k].meta == next_row(fields[t], ahead.meta)));
             end else begin
               assert (!item[k].sor && (item[k].meta == ahead.meta) &&
                   (item[k].count == ahead.count + 1'b1));
@@ -379,13 +421,13 @@ module row_count_wdec_top
       // The newest group of an entry fully unpacked is its final one
       for (int e = 0; e < 2; e++) begin
         if (valid[e] && unpacked[e] && !drop[e]) begin
-          logic found;
+          logic  found;
           item_t newest;
-          found = 1'b0;
+          found  = 1'b0;
           newest = '0;
           for (int k = 0; k < ITEMS; k++) begin
             if (item[k].valid && (item[k].index == 1'(e))) begin
-              found = 1'b1;
+              found  = 1'b1;
               newest = item[k];
             end
           end
