@@ -1,8 +1,9 @@
 # The proof is cut in two at the weight group interface (bnp_wgrp_if). Task wdec proves
 # that bnp_wdec keeps the rules of row_count_groups.sv for every group the MAC array
 # takes, whatever its ready does. Task mac assumes exactly those rules, through the same
-# module, and proves the row counts and row order of bnp_mac. Neither task assumes
-# anything of the other unit beyond these rules, and each has its own invariants.
+# module, and checks the row counts and row order of bnp_mac. Neither task assumes
+# anything of the other unit beyond these rules, and each has its own invariants. The
+# cover tasks show that both halves reach a step reported OK.
 [tasks]
 wdec prove
 mac prove
