@@ -231,7 +231,13 @@ simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the 
 | `sched_board` | the scheduler sends step (l, t) only while its job holds its slot without an error or an abort, with l and t inside the job, after (l-1, t) and (l, t-1) are reported OK by all six units, once, and with its tag free; a slot returns to the fetcher only with no step in flight | k-induction, smtbmc with bitwuzla | proved, k = 12 |
 | `sched_wait` | a tenant that becomes a candidate without debt waits for at most the one step already picked and then one step of each other tenant, as long as every finish tag is within 2^46 of the virtual time | k-induction, smtbmc with bitwuzla | proved, k = 14 |
 | `dma_window` | every burst presented on AR or AW lies inside one of its tenant's windows enabled for its direction, as the window stood when the burst was checked, within one 4 KB page and at most 16 beats; window registers, client requests, cuts, resets and the AXI slave are free | k-induction, smtbmc with yices | proved, k = 4 |
-| `row_count` | every row handed from the weight decoder to the MAC array, and every row accumulated, holds exactly K / LANES groups of one row, and a step's rows leave the array once each and in order | k-induction, smtbmc with yices | not closed (see known issues) |
+| `row_count_wdec` | every group the weight decoder hands to the MAC array carries a live step's tag and phase, rows come in the step's order without interleaving inside a row, a row starts exactly when none of its step is open and holds exactly K / LANES groups with the row end on the last, and a step reported OK has handed over its last group | k-induction, smtbmc with bitwuzla | proved, k = 1 |
+| `row_count_mac` | under exactly those group rules, assumed, every row the MAC array accumulates holds K / LANES groups of one row, and a step's rows leave the array once each, in order, all before its OK | k-induction, smtbmc with bitwuzla | not closed (see known issues) |
+| `host_windows` | the windows the DMA unit reads always equal a model of the register map built from the AXI4-Lite writes the slave accepted, merged under WSTRB and taking effect two cycles after the register block receives them; a write answered SLVERR changes no window; block reset restores the reset values, and a tenant reset keeps them; AXI4-Lite inputs are free | k-induction, smtbmc with yices | proved, k = 4 |
+
+The row-count proof is cut in two at the weight group interface. The decoder half
+asserts the interface rules of `row_count_groups.sv`, and the MAC array half assumes
+the same module, so together they give the end-to-end property once both close.
 
 The induction of the scheduler proofs needs invariants that tie the tag table, frames
 done and the slot states to the bookkeeping of the checker, and that bound every finish
@@ -334,17 +340,21 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
   a block is laid out at a reduced size or unit by unit. That layout configuration is
   still to be written, so the layout, hold timing and the slow and fast corners have
   no figure.
-- The proof that every row consumes exactly K nonzeros (`row_count`) does not close.
-  Its base case holds to depth 4, but the induction step still reaches pipeline states
-  between the weight decoder and the MAC array that the auxiliary invariants written
-  so far do not exclude, so `make formal` reports it as failed. The same property runs
-  as SVA in every simulation.
+- The proof that every row consumes exactly K nonzeros is closed only for its weight
+  decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
+  case and covers, but its induction step at k = 1 is still undecided when
+  `FORMAL_LIMIT` (1,200 s) runs out, so `make formal` reports it as failed. The
+  single proof it replaced failed its induction step at depth 4. The end-to-end
+  property runs as SVA in every simulation.
 - The scheduler's wait bound is proved in the newcomer form of the specification, for
   a tenant that becomes a candidate without debt. A tenant that returns with debt can
   wait longer, as the scheduling rules allow (the next item), and the monitor's bound
   in cycles depends on the units' step times, which the scheduler's proof cannot see.
-- The window registers are free inputs of the DMA's proof, so the rule that they
-  change only as the specification allows is not proved.
+- The DMA's proof takes the window registers as free inputs, and `host_windows` proves
+  that they follow the register map. The host window proof is made at two tenants, where
+  the decode folds the tenant field of the window blocks and tenant pages of tenants 2
+  and up onto tenants 0 and 1; the specification does not say what a build with fewer
+  than 16 tenants does with them, and the full and pnr builds have all 16.
 - The use-case-3 wait bound is checked in the form that start-time fair queueing gives:
   while a tenant with steps of c_X array cycles waits, another tenant with steps of
   c_B runs at most 1 + c_X / c_B steps at equal weights. That equals the literal bound
