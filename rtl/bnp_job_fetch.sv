@@ -367,7 +367,10 @@ module bnp_job_fetch
           CS_START: begin
             if (start_done && start_source == SOURCE_W'(c)) ctx_state[c] <= CS_IDLE;
           end
+          // Unreachable, because reset and every arm load one of the eleven named states
+          // verilator coverage_off
           default: ctx_state[c] <= CS_IDLE;
+          // verilator coverage_on
         endcase
       end
     end

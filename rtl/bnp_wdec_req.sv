@@ -185,7 +185,10 @@ module bnp_wdec_req
             end
           end
 
+          // Unreachable, because the four named states fill the two bits
+          // verilator coverage_off
           default: state <= IS_IDLE;
+          // verilator coverage_on
         endcase
       end
     end

@@ -277,7 +277,10 @@ module bnp_wdec_unpack
           end
         end
 
+        // Unreachable, because reset and every arm load one of the three named states
+        // verilator coverage_off
         default: un_state <= UN_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
