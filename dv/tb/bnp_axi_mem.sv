@@ -92,6 +92,8 @@ module bnp_axi_mem (
   bit hold_writes = 0;
   addr_t hold_first = 0;
   addr_t hold_last = 0;
+  // ARREADY stays low while ar_closed is set, so read requests gather in the master
+  bit ar_closed = 0;
 
   // Observations
   longint cycle = 0;
@@ -319,7 +321,7 @@ module bnp_axi_mem (
 
     drive_read();
     drive_response();
-    arready <= !stall();
+    arready <= !stall() && !ar_closed;
     awready <= !stall();
     wready <= !stall();
   endtask
