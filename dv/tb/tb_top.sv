@@ -13,6 +13,7 @@ module tb_top;
   `include "bandwidth/test_bandwidth.svh"
   `include "block_reset/test_block_reset.svh"
   `include "bucket_limit/test_bucket_limit.svh"
+  `include "client_stalls/test_client_stalls.svh"
   `include "corner/test_corner.svh"
   `include "cpl_ring_full/test_cpl_ring_full.svh"
   `include "desc_fields/test_desc_fields.svh"
@@ -51,6 +52,7 @@ module tb_top;
         "bandwidth",
         "block_reset",
         "bucket_limit",
+        "client_stalls",
         "corner",
         "cpl_ring_full",
         "desc_fields",
@@ -83,6 +85,7 @@ module tb_top;
   initial if (chosen("bandwidth")) bandwidth.test_bandwidth();
   initial if (chosen("block_reset")) block_reset.test_block_reset();
   initial if (chosen("bucket_limit")) bucket_limit.test_bucket_limit();
+  initial if (chosen("client_stalls")) client_stalls.test_client_stalls();
   initial if (chosen("corner")) corner.test_corner();
   initial if (chosen("cpl_ring_full")) cpl_ring_full.test_cpl_ring_full();
   initial if (chosen("desc_fields")) desc_fields.test_desc_fields();
