@@ -4,7 +4,8 @@
 // through a registered 16-to-1 tree that picks the smallest start, then the
 // smaller finish, then round-robin order after the last tenant dispatched. Every
 // tree level takes two stages, the tag halves are compared in the first and the
-// winner is chosen in the second.
+// winner is chosen in the second. A finish tag that falls more than 2^46 behind V
+// is pulled up to V - 2^46, so no tag lags far enough to compare as ahead of V.
 module bnp_sched_fair
   import bnp_pkg::*;
 #(
@@ -51,6 +52,7 @@ module bnp_sched_fair
   localparam int TREE_LEVELS = $clog2(TENANTS);
   localparam int STAGES = FRONT_STAGES + 1 + 2 * TREE_LEVELS;
   localparam int LOW_W = VTIME_W / 2;
+  localparam logic [VTIME_W-1:0] LAG_LIMIT = VTIME_W'(1) << (VTIME_W - 2);
 
   typedef struct packed {
     logic cand;
@@ -92,6 +94,13 @@ module bnp_sched_fair
   // a before b in modulo-2^48 order
   function automatic logic vtime_before(input logic [VTIME_W-1:0] a, input logic [VTIME_W-1:0] b);
     return a[VTIME_W-1] ^ b[VTIME_W-1] ^ (a[VTIME_W-2:0] < b[VTIME_W-2:0]);
+  endfunction
+
+  // a more than LAG_LIMIT but less than 2^47 before b
+  function automatic logic vtime_far(input logic [VTIME_W-1:0] a, input logic [VTIME_W-1:0] b);
+    logic [VTIME_W-1:0] lag;
+    lag = b - a;
+    return (lag[VTIME_W-1:VTIME_W-2] == 2'b01) && (lag[VTIME_W-3:0] != '0);
   endfunction
 
   function automatic split_t split_compare(input logic [VTIME_W-1:0] a,
@@ -158,6 +167,8 @@ module bnp_sched_fair
           finish_tag[t] <= virtual_time;
         end else if (!tenant_work[t] && vtime_before(finish_tag[t], virtual_time)) begin
           finish_tag[t] <= virtual_time;
+        end else if (vtime_far(finish_tag[t], virtual_time)) begin
+          finish_tag[t] <= virtual_time - LAG_LIMIT;
         end
       end
       if (dispatch) begin

@@ -71,9 +71,12 @@ module bnp_sched_formal
     input logic [ TENANT_W-1:0]                                   last_tenant
 );
 
-  // A tag more than LAG_LIMIT behind V, or more than one step charge ahead, may have wrapped
+  // A finish tag is pulled up to LAG_LIMIT behind V, and V then moves by less than
+  // one step charge before the next pull, so every tag stays within NEAR_LIMIT
+  // behind V or STEP_LIMIT ahead of it
   localparam logic [VTIME_W-1:0] LAG_LIMIT = VTIME_W'(1) << (VTIME_W - 2);
   localparam logic [VTIME_W-1:0] STEP_LIMIT = VTIME_W'(1) << (CHARGE_W + RWEIGHT_W);
+  localparam logic [VTIME_W-1:0] NEAR_LIMIT = LAG_LIMIT + STEP_LIMIT;
 
   // Step bookkeeping, from the unit interfaces alone
   logic [STEP_TAGS-1:0] step_busy;
@@ -177,17 +180,14 @@ module bnp_sched_formal
     end
   end
 
-  // A tenant waits from the first cycle in which it is a candidate without debt, and
-  // while no finish tag lags V by LAG_LIMIT or more. The first dispatch of another
-  // tenant after that may have been picked before; after it, every other tenant is
-  // dispatched at most once.
+  // A tenant waits from the first cycle in which it is a candidate without debt. The
+  // first dispatch of another tenant after that may have been picked before; after
+  // it, every other tenant is dispatched at most once.
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
       tag_near[t] = ((finish_tag[t] - virtual_time) < STEP_LIMIT)
-          || ((virtual_time - finish_tag[t]) < LAG_LIMIT);
-    end
-    for (int t = 0; t < TENANTS; t++) begin
-      entry[t]   = ((virtual_time - finish_tag[t]) < LAG_LIMIT) && (&tag_near);
+          || ((virtual_time - finish_tag[t]) < NEAR_LIMIT);
+      entry[t] = (virtual_time - finish_tag[t]) < NEAR_LIMIT;
       waiting[t] = candidate[t] && (tracking[t] || entry[t]);
     end
   end
@@ -278,6 +278,7 @@ module bnp_sched_formal
   always @(*) begin
     if (rst_n) begin
       wait_bound : assert (overtaken == '0);
+      wait_near : assert (&tag_near);
     end
   end
 
@@ -363,9 +364,8 @@ module bnp_sched_formal
     end
   end
 
-  // Inductive invariants of the wait proof: while a tenant waits, no tag drifts far
-  // enough to wrap, and a tenant served once sits ahead of V and was the last one
-  // dispatched
+  // Inductive invariants of the wait proof: a waiting tenant stays without debt, and
+  // a tenant served once sits ahead of V and was the last one dispatched
   function automatic logic [VTIME_W-1:0] start_of(input logic [VTIME_W-1:0] finish);
     logic [VTIME_W-1:0] ahead;
     ahead = finish - virtual_time;
@@ -388,15 +388,11 @@ module bnp_sched_formal
 
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
-      logic [VTIME_W-1:0] bound;
-      bound = LAG_LIMIT + (VTIME_W'(grace_used[t]) + VTIME_W'($countones(served[t]))) * STEP_LIMIT;
       wait_ok[t] = !served[t][t] && ((served[t] == '0) || grace_used[t])
           && (!grace_used[t] || tracking[t]);
       if (tracking[t]) begin
-        wait_ok[t] = wait_ok[t] && ((virtual_time - finish_tag[t]) < bound);
+        wait_ok[t] = wait_ok[t] && ((virtual_time - finish_tag[t]) < NEAR_LIMIT);
         for (int u = 0; u < TENANTS; u++) begin
-          wait_ok[t] = wait_ok[t] && (((finish_tag[u] - virtual_time) < STEP_LIMIT)
-              || ((virtual_time - finish_tag[u]) < bound));
           if (served[t][u]) begin
             wait_ok[t] = wait_ok[t] && ((finish_tag[u] - virtual_time) < STEP_LIMIT)
                 && (last_tenant == TENANT_W'(u));

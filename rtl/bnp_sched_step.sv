@@ -1,7 +1,8 @@
 // Step dispatch and step completion of the tenant scheduler.
 // The current pick is read from the descriptor table and built into a staged
 // step command ahead of time, so it goes out in the first cycle in which all six
-// units have room. Done reports are collected per tag; a failed step is killed in
+// units have room and the tenant's rweight is still the one its finish tag was
+// built with. Done reports are collected per tag; a failed step is killed in
 // every unit, and a tag retires to the board once all six units have reported.
 module bnp_sched_step
   import bnp_pkg::*;
@@ -132,7 +133,9 @@ module bnp_sched_step
   step_cmd_t staged_cmd;
   logic [VTIME_W-1:0] staged_start;
   logic [VTIME_W-1:0] staged_finish;
+  logic [RWEIGHT_W-1:0] staged_rweight;
   logic [STEP_BYTES_W-1:0] staged_bytes;
+  logic weight_current;
   logic restart;
   logic stage_load;
 
@@ -237,7 +240,8 @@ module bnp_sched_step
       };
   assign restart = flush || dispatch;
   assign build_busy = |build_valid;
-  assign issue = pick_valid && !restart && !build_busy && !(staged_valid && (staged_id == pick_id));
+  assign issue = pick_valid && !restart && !build_busy
+      && !(staged_valid && weight_current && (staged_id == pick_id));
   assign read_accept = build_valid[0] && desc.rd_ready;
   assign desc.rd_valid = build_valid[0];
   assign desc.rd_slot = job_slot(build_id[0].tenant, build_id[0].slot);
@@ -321,9 +325,13 @@ module bnp_sched_step
     end
   end
 
-  // Staged command
+  // Staged command. The finish tag was built with the rweight of the build, so a
+  // WEIGHT write to the tenant while the command waits drops it and the pick is
+  // built again with the new value. Comparing the rweight keeps the multiply out of
+  // the dispatch cycle.
   assign stage_load = build_valid[BUILD_STAGES-1] && !restart && pick_valid
       && (build_id[BUILD_STAGES-1] == pick_id);
+  assign weight_current = rweight[staged_id.tenant] == staged_rweight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -332,6 +340,8 @@ module bnp_sched_step
       staged_valid <= 1'b0;
     end else if (stage_load) begin
       staged_valid <= 1'b1;
+    end else if (!weight_current) begin
+      staged_valid <= 1'b0;
     end
   end
 
@@ -344,6 +354,7 @@ module bnp_sched_step
             + HALF_W'(product_q >> HALF_W) + HALF_W'(finish_low_q[HALF_W]),
         finish_low_q[HALF_W-1:0]
       };
+      staged_rweight <= rweight_q;
       staged_bytes <= entry_q.step_bytes;
       staged_cmd.tag <= '0;
       staged_cmd.tenant <= build_id[BUILD_STAGES-1].tenant;
@@ -382,7 +393,8 @@ module bnp_sched_step
   // Dispatch
   assign tag_free = ~tag_busy & ~tag_note;
   assign alloc_tag = lowest_tag(tag_free);
-  assign dispatch = staged_valid && pick_valid && (staged_id == pick_id) && slot_open[job_slot(
+  assign dispatch = staged_valid && weight_current && pick_valid && (staged_id == pick_id)
+      && slot_open[job_slot(
       staged_id.tenant, staged_id.slot
   )] && tenant_ok[staged_id.tenant] && (&cmd_ready) && (|tag_free);
   assign dispatch_tenant = staged_id.tenant;

@@ -10,7 +10,10 @@ module bnp_sched_sva
     input logic [  JSLOT_W-1:0]                                   dispatch_jslot,
     input logic [  LAYER_W-1:0]                                   dispatch_layer,
     input logic [  FRAME_W-1:0]                                   dispatch_frame,
+    input logic [ TENANT_W-1:0]                                   dispatch_tenant,
     input logic [  VTIME_W-1:0]                                   dispatch_start,
+    input logic [  VTIME_W-1:0]                                   dispatch_finish,
+    input logic [ CHARGE_W-1:0]                                   dispatch_charge,
     input logic [JOB_SLOTS-1:0][ MAX_LAYERS-1:0][FRAME_CNT_W-1:0] frames_done,
     input logic [JOB_SLOTS-1:0][ MAX_LAYERS-1:0]                  in_flight,
     input logic [JOB_SLOTS-1:0][FRAME_CNT_W-1:0]                  job_frames,
@@ -22,6 +25,7 @@ module bnp_sched_sva
     input logic [TENANTS-1:0]              candidate,
     input logic [TENANTS-1:0][VTIME_W-1:0] finish_tag,
     input logic [VTIME_W-1:0]              virtual_time,
+    input logic [TENANTS-1:0][RWEIGHT_W-1:0] rweight,
 
     // Jobs and completions
     input logic                       start_accept,
@@ -55,9 +59,12 @@ module bnp_sched_sva
     input logic                                  desc_rd_data_valid
 );
 
-  // A tag more than LAG_LIMIT behind V, or more than one step charge ahead, may have wrapped
+  // A finish tag is pulled up to LAG_LIMIT behind V, and V then moves by less than
+  // one step charge before the next pull, so every tag stays within NEAR_LIMIT
+  // behind V or STEP_LIMIT ahead of it
   localparam logic [VTIME_W-1:0] LAG_LIMIT = VTIME_W'(1) << (VTIME_W - 2);
   localparam logic [VTIME_W-1:0] STEP_LIMIT = VTIME_W'(1) << (CHARGE_W + RWEIGHT_W);
+  localparam logic [VTIME_W-1:0] NEAR_LIMIT = LAG_LIMIT + STEP_LIMIT;
 
   // Step bookkeeping, from the unit interfaces alone
   logic [STEP_TAGS-1:0] step_busy;
@@ -218,17 +225,29 @@ module bnp_sched_sva
       dispatch_start, virtual_time
   ));
 
-  // Wait bound. A tenant waits from the first cycle in which it is a candidate
-  // without debt, and while no finish tag lags V by LAG_LIMIT or more. The first
-  // dispatch of another tenant after that may have been picked before; after it,
-  // every other tenant is dispatched at most once.
+  // Finish tag from the rweight in force in the dispatch cycle
+  a_finish_rweight :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |->
+      dispatch_finish == dispatch_start
+      + VTIME_W'(dispatch_charge) * VTIME_W'(rweight[dispatch_tenant]));
+
+  // No finish tag wraps against V
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
       tag_near[t] = ((finish_tag[t] - virtual_time) < STEP_LIMIT)
-          || ((virtual_time - finish_tag[t]) < LAG_LIMIT);
+          || ((virtual_time - finish_tag[t]) < NEAR_LIMIT);
     end
+  end
+
+  a_tag_near :
+  assert property (@(posedge clk) disable iff (!rst_n) &tag_near);
+
+  // Wait bound. A tenant waits from the first cycle in which it is a candidate
+  // without debt. The first dispatch of another tenant after that may have been
+  // picked before; after it, every other tenant is dispatched at most once.
+  always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
-      entry[t] = ((virtual_time - finish_tag[t]) < LAG_LIMIT) && (&tag_near);
+      entry[t] = (virtual_time - finish_tag[t]) < NEAR_LIMIT;
       waiting[t] = candidate[t] && (tracking[t] || entry[t]);
       overtaken[t] = cmd_valid && waiting[t] && grace_used[t] && (cmd.tenant != TENANT_W'(t))
           && served[t][cmd.tenant];
@@ -308,7 +327,10 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .dispatch_jslot(dispatch_jslot),
     .dispatch_layer(dispatch_layer),
     .dispatch_frame(dispatch_frame),
+    .dispatch_tenant(dispatch_tenant),
     .dispatch_start(dispatch_start),
+    .dispatch_finish(dispatch_finish),
+    .dispatch_charge(dispatch_charge),
     .frames_done(frames_done),
     .in_flight(in_flight),
     .job_frames(job_frames),
@@ -318,6 +340,7 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .candidate(candidate),
     .finish_tag(finish_tag),
     .virtual_time(virtual_time),
+    .rweight(cfg.rweight),
     .start_accept(start_accept),
     .start_jslot(start_jslot),
     .start_status(job.start_status),

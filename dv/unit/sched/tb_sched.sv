@@ -9,6 +9,8 @@ module tb_sched;
   localparam int PHASE_LIMIT = 400_000;
   localparam longint FAIR_WINDOW = 200_000;
   localparam int MAX_TENANT_JOBS = 1_000_000;
+  localparam logic [VTIME_W-1:0] LAG_LIMIT = VTIME_W'(1) << 46;
+  localparam logic [VTIME_W-1:0] HALF_RANGE = VTIME_W'(1) << 47;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -79,6 +81,7 @@ module tb_sched;
   int big_charge_permille = 0;
   int busy_tail = 20;
   int cpl_ready_permille = 800;
+  bit units_hold = 1'b0;
   int desc_ready_permille = 900;
   int tenant_jobs[TENANTS];
   int tenant_layers_min[TENANTS];
@@ -178,6 +181,9 @@ module tb_sched;
   int watch_debt = 0;
   int watch_max_others = 0;
   bit watch_was_cand = 1'b0;
+  int next_tenant = -1;
+  int next_others = 0;
+  int next_first = -1;
 
   function automatic bit vtime_before(input logic [VTIME_W-1:0] a, input logic [VTIME_W-1:0] b);
     logic [VTIME_W-1:0] diff;
@@ -223,6 +229,13 @@ module tb_sched;
       end
     end
     return found;
+  endfunction
+
+  // F more than 2^46 but less than 2^47 below V
+  function automatic bit lags_far(input logic [VTIME_W-1:0] finish);
+    logic [VTIME_W-1:0] lag;
+    lag = vtime_m - finish;
+    return (lag > LAG_LIMIT) && (lag < HALF_RANGE);
   endfunction
 
   function automatic logic [VTIME_W-1:0] start_tag(input int t);
@@ -433,9 +446,20 @@ module tb_sched;
     if (!cnt.charge_valid || cnt.charge_tenant != c.tenant || cnt.charge_cycles != e.charge)
       fail("charge missing or wrong");
 
-    // Book the dispatch
+    // Book the dispatch, with the rweight in force in this cycle
     start = start_tag(t);
     finish_m[t] = start + VTIME_W'(longint'(e.charge) * longint'(cfg.rweight[t]));
+    if (u_dut.dispatch_start != start)
+      fail($sformatf("start tag %h of tenant %0d, expected %h", u_dut.dispatch_start, t, start));
+    if (u_dut.dispatch_finish != finish_m[t]) begin
+      fail($sformatf("finish tag %h of tenant %0d, expected %h (rweight %0d)",
+                     u_dut.dispatch_finish, t, finish_m[t], cfg.rweight[t]));
+    end
+    if (next_tenant >= 0) begin
+      if (next_first < 0) next_first = t;
+      if (t == next_tenant) next_tenant = -1;
+      else next_others++;
+    end
     vtime_m = start;
     last_tenant_m = t;
     last_slot_m[t] = c.slot;
@@ -775,7 +799,7 @@ module tb_sched;
         unit_done_tag[u] <= TAG_W'($urandom);
         unit_done_status[u] <= ST_OK;
       end
-      unit_cmd_ready[u] <= queue_count[u] < 2;
+      unit_cmd_ready[u] <= (queue_count[u] < 2) && !units_hold;
     end
   endtask
 
@@ -820,6 +844,19 @@ module tb_sched;
       if (dispatching) continue;
       if (ctrl.clear[t]) finish_m[t] = vtime_m;
       else if (!has_work(t) && vtime_before(finish_m[t], vtime_m)) finish_m[t] = vtime_m;
+      else if (has_work(t) && lags_far(finish_m[t])) finish_m[t] = vtime_m - LAG_LIMIT;
+    end
+  endtask
+
+  // Tags of the design against the model, as both stand after the last edge
+  task automatic check_tags();
+    if (u_dut.virtual_time != vtime_m)
+      fail($sformatf("virtual time %h, expected %h", u_dut.virtual_time, vtime_m));
+    for (int t = 0; t < TENANTS; t++) begin
+      if (u_dut.finish_tag[t] != finish_m[t]) begin
+        fail($sformatf("finish tag of tenant %0d is %h, expected %h", t, u_dut.finish_tag[t],
+                       finish_m[t]));
+      end
     end
   endtask
 
@@ -862,6 +899,8 @@ module tb_sched;
       int bs, bl, bf;
       bit found;
 
+      check_tags();
+
       // Best step as of this cycle
       found = model_best(bs, bl, bf);
       hist_head = (hist_head + 1) % HISTORY;
@@ -893,15 +932,20 @@ module tb_sched;
     silent_prev <= ctrl.silent;
   end
 
-  // Settings of a phase
-  task automatic set_tenant(input int t, input int weight, input int jobs, input int layers_min,
-                            input int layers_max, input int frames_min, input int frames_max,
-                            input int gap_min, input int gap_max);
+  // WEIGHT register of a tenant, with its rweight as software writes it
+  task automatic set_weight(input int t, input int weight);
     int reciprocal;
     reciprocal = (weight == 0) ? 0 : (65536 + weight / 2) / weight;
     if (reciprocal > 65535) reciprocal = 65535;
     cfg.weight[t]  <= WEIGHT_W'(weight);
     cfg.rweight[t] <= RWEIGHT_W'(reciprocal);
+  endtask
+
+  // Settings of a phase
+  task automatic set_tenant(input int t, input int weight, input int jobs, input int layers_min,
+                            input int layers_max, input int frames_min, input int frames_max,
+                            input int gap_min, input int gap_max);
+    set_weight(t, weight);
     tenant_jobs[t] = jobs;
     tenant_layers_min[t] = layers_min;
     tenant_layers_max[t] = layers_max;
@@ -912,6 +956,11 @@ module tb_sched;
     tenant_limited[t] = 1'b0;
     tenant_held[t] = 1'b0;
   endtask
+
+  function automatic bit units_empty();
+    for (int u = 0; u < UNITS; u++) if (queue_count[u] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
 
   task automatic clear_tenants();
     for (int t = 0; t < TENANTS; t++) set_tenant(t, 0, 0, 1, 1, 1, 1, 0, 0);
@@ -1181,6 +1230,151 @@ module tb_sched;
       $display("tie: after tenant 2 ran alone, tenant 0 went first %0d times, tenant 1 %0d times",
                firsts[0], firsts[1]);
     end
+    drain(PHASE_LIMIT);
+
+    // WEIGHT writes while a step is staged and the units hold cmd_ready low. A changed
+    // weight must set the finish tag of that step at dispatch, a weight of 0 or a halt
+    // must keep it from going out.
+    phase_name = "weight";
+    clear_tenants();
+    set_tenant(0, 4, MAX_TENANT_JOBS, 1, 3, 32, 64, 0, 0);
+    set_tenant(1, 2, MAX_TENANT_JOBS, 1, 3, 32, 64, 0, 0);
+    set_tenant(2, 8, MAX_TENANT_JOBS, 1, 3, 32, 64, 0, 0);
+    repeat (1000) @(posedge clk);
+    begin
+      int changed, moved, zeroed, halted, late;
+      int choices[5] = '{1, 3, 16, 64, 255};
+      changed = 0;
+      moved = 0;
+      zeroed = 0;
+      halted = 0;
+      late = 0;
+      for (int round = 0; round < 36; round++) begin
+        int t, waited, old_weight, new_weight;
+        repeat (urange(20, 300)) @(posedge clk);
+        units_hold = 1'b1;
+        waited = 0;
+        while (!units_empty() && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (60) @(posedge clk);
+        if (!u_dut.u_step.staged_valid) begin
+          fail("no step staged while the units were held");
+          units_hold = 1'b0;
+          continue;
+        end
+        t = int'(u_dut.u_step.staged_id.tenant);
+        old_weight = int'(cfg.weight[t]);
+        case (round % 3)
+          0: begin
+            new_weight = choices[urange(0, 4)];
+            if (new_weight == old_weight) new_weight = (old_weight == 1) ? 255 : 1;
+            set_weight(t, new_weight);
+            repeat (urange(20, 40)) @(posedge clk);
+            // A job that ended meanwhile can move the pick to another tenant
+            if (!u_dut.u_step.staged_valid || int'(u_dut.u_step.staged_id.tenant) != t) begin
+              moved++;
+              units_hold = 1'b0;
+            end else begin
+              next_tenant = t;
+              next_others = 0;
+              next_first = -1;
+              units_hold = 1'b0;
+              waited = 0;
+              while (next_tenant >= 0 && waited < 2000) begin
+                @(posedge clk);
+                waited++;
+              end
+              if (next_tenant >= 0) fail($sformatf("staged tenant %0d not dispatched", t));
+              else if (next_first != t)
+                fail($sformatf("tenant %0d went before the staged tenant %0d", next_first, t));
+              next_tenant = -1;
+              changed++;
+            end
+          end
+          1: begin
+            set_weight(t, 0);
+            repeat (urange(1, 30)) @(posedge clk);
+            units_hold = 1'b0;
+            repeat (300) @(posedge clk);
+            set_weight(t, old_weight);
+            zeroed++;
+          end
+          default: begin
+            ctrl.abort[t] <= 1'b1;
+            repeat (urange(1, 8)) @(posedge clk);
+            ctrl.abort[t] <= 1'b0;
+            units_hold = 1'b0;
+            halted++;
+          end
+        endcase
+      end
+
+      // Weight writes at random times, also while a command is being built
+      repeat (400) begin
+        repeat (urange(1, 120)) @(posedge clk);
+        set_weight(urange(0, 2), choices[urange(0, 4)]);
+        late++;
+      end
+      $display("weight: %0d staged steps dispatched with a new weight, %0d picks moved, %0d held at weight 0, %0d halted, %0d writes in traffic",
+               changed, moved, zeroed, halted, late);
+      if (changed < 8) fail($sformatf("only %0d reweighted staged steps checked", changed));
+    end
+    drain(PHASE_LIMIT);
+
+    // One tenant keeps its job but its bucket stays negative while the other runs the
+    // largest steps, so V runs 2^47 ahead of the held tenant's finish tag. Released,
+    // its start tag is V and it goes after at most the step already picked. Two
+    // rounds take V once round 2^48.
+    phase_name = "wrap";
+    clear_tenants();
+    charge_min = (1 << CHARGE_W) - 1;
+    charge_max = (1 << CHARGE_W) - 1;
+    set_tenant(0, 1, MAX_TENANT_JOBS, 1, 1, 32, 64, 0, 0);
+    set_tenant(1, 1, MAX_TENANT_JOBS, 1, 1, 32, 64, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned advance;
+      logic [VTIME_W-1:0] vtime_prev;
+      logic [VTIME_W-1:0] vtime_step;
+      int waited;
+      tenant_held[1] = 1'b1;
+      waited = 0;
+      while (!(job_valid[SLOTS] || job_valid[SLOTS+1]) && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      advance = 0;
+      vtime_prev = vtime_m;
+      waited = 0;
+      while (advance < (longint'(1) << 47) + (longint'(1) << 45) && waited < 200_000) begin
+        @(posedge clk);
+        vtime_step = vtime_m - vtime_prev;
+        advance += longint'(vtime_step);
+        vtime_prev = vtime_m;
+        waited++;
+      end
+      if (waited >= 200_000) fail("virtual time did not advance by 2^47");
+      if (!has_work(1)) fail("held tenant lost its work");
+      $display("wrap: V advanced by %0d x 2^40 while tenant 1 was held, its F lags V by %h",
+               advance >> 40, vtime_m - finish_m[1]);
+      next_tenant = 1;
+      next_others = 0;
+      next_first = -1;
+      tenant_held[1] = 1'b0;
+      waited = 0;
+      while (next_tenant >= 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (next_tenant >= 0) fail("released tenant not dispatched");
+      else if (next_others > 1)
+        fail($sformatf("%0d steps of tenant 0 went before the released tenant", next_others));
+      next_tenant = -1;
+      repeat (500) @(posedge clk);
+    end
+    charge_min = 500;
+    charge_max = 1500;
     drain(PHASE_LIMIT);
 
     // Wait-bound monitor: never with a huge quantum, surely with a tiny one
