@@ -892,9 +892,17 @@ compared by their difference modulo 2^48.
 * Its start tag is ``S_t = max(F_t, V)``.
 * The candidate with the smallest S is dispatched. A tie goes to the smaller F,
   then to round-robin order starting after the last tenant dispatched.
-* Dispatching a step of charge c sets ``V = S_t`` and ``F_t = S_t + c * rweight_t``.
+* Dispatching a step of charge c sets ``V = S_t`` and ``F_t = S_t + c * rweight_t``,
+  with the rweight in force in the cycle of the dispatch.
 * A tenant without work whose F is below V has F set to V, so a returning tenant
   keeps any debt it still has but earns no credit for idling.
+* A tenant with work whose F is more than 2^46 below V, that is with
+  ``(V - F_t) mod 2^48`` above 2^46 and below 2^47, has F set to ``V - 2^46``. Its
+  start tag stays V. This keeps a tenant that holds work without being a candidate
+  (because its bucket is negative, for example) from falling so far behind that its
+  F compares as ahead of V.
+* The two adjustments above are made in every cycle to each tenant that is not
+  dispatched in that cycle, against V as it was before the cycle's dispatch.
 
 Tenants with work therefore share array cycles in proportion to ``1 / rweight``
 over any window longer than a few steps, a rate-limited tenant changes nothing for

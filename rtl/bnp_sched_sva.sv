@@ -22,9 +22,9 @@ module bnp_sched_sva
     input logic [JOB_SLOTS-1:0]                                   slot_in_flight,
 
     // Fair queueing
-    input logic [TENANTS-1:0]              candidate,
-    input logic [TENANTS-1:0][VTIME_W-1:0] finish_tag,
-    input logic [VTIME_W-1:0]              virtual_time,
+    input logic [TENANTS-1:0]                candidate,
+    input logic [TENANTS-1:0][  VTIME_W-1:0] finish_tag,
+    input logic [VTIME_W-1:0]                virtual_time,
     input logic [TENANTS-1:0][RWEIGHT_W-1:0] rweight,
 
     // Jobs and completions

@@ -452,8 +452,13 @@ module tb_sched;
     if (u_dut.dispatch_start != start)
       fail($sformatf("start tag %h of tenant %0d, expected %h", u_dut.dispatch_start, t, start));
     if (u_dut.dispatch_finish != finish_m[t]) begin
-      fail($sformatf("finish tag %h of tenant %0d, expected %h (rweight %0d)",
-                     u_dut.dispatch_finish, t, finish_m[t], cfg.rweight[t]));
+      fail($sformatf(
+           "finish tag %h of tenant %0d, expected %h (rweight %0d)",
+           u_dut.dispatch_finish,
+           t,
+           finish_m[t],
+           cfg.rweight[t]
+           ));
     end
     if (next_tenant >= 0) begin
       if (next_first < 0) next_first = t;
@@ -616,7 +621,10 @@ module tb_sched;
     reason = slot_busy_prev[s] ? "slot busy" : "";
     for (int k = 0; k < STEP_TAGS; k++) begin
       if (tag_busy_m[k] && tag_slot_m[k] == s) begin
-        reason = {reason, $sformatf(" tag %0d reported %b killed %0d", k, tag_reported_m[k], tag_killed_m[k])};
+        reason = {
+          reason,
+          $sformatf(" tag %0d reported %b killed %0d", k, tag_reported_m[k], tag_killed_m[k])
+        };
       end
     end
     return reason;
@@ -660,7 +668,8 @@ module tb_sched;
       s = slot_of_job(t, cpl.rec.job_id);
       if (s < 0) fail($sformatf("record for unknown job %0d of tenant %0d", cpl.rec.job_id, t));
       else begin
-        if (!job_quiet(s)) fail($sformatf("record of slot %0d with work outstanding (%s)", s, busy_reason(s)));
+        if (!job_quiet(s))
+          fail($sformatf("record of slot %0d with work outstanding (%s)", s, busy_reason(s)));
         expect_rec = '0;
         expect_rec.job_id = job_id_of[s];
         if (abort_prev[t]) begin
@@ -854,8 +863,8 @@ module tb_sched;
       fail($sformatf("virtual time %h, expected %h", u_dut.virtual_time, vtime_m));
     for (int t = 0; t < TENANTS; t++) begin
       if (u_dut.finish_tag[t] != finish_m[t]) begin
-        fail($sformatf("finish tag of tenant %0d is %h, expected %h", t, u_dut.finish_tag[t],
-                       finish_m[t]));
+        fail($sformatf(
+             "finish tag of tenant %0d is %h, expected %h", t, u_dut.finish_tag[t], finish_m[t]));
       end
     end
   endtask
@@ -1317,8 +1326,9 @@ module tb_sched;
         set_weight(urange(0, 2), choices[urange(0, 4)]);
         late++;
       end
-      $display("weight: %0d staged steps dispatched with a new weight, %0d picks moved, %0d held at weight 0, %0d halted, %0d writes in traffic",
-               changed, moved, zeroed, halted, late);
+      $display(
+          "weight: %0d staged steps dispatched with a new weight, %0d picks moved, %0d held at weight 0, %0d halted, %0d writes in traffic",
+          changed, moved, zeroed, halted, late);
       if (changed < 8) fail($sformatf("only %0d reweighted staged steps checked", changed));
     end
     drain(PHASE_LIMIT);
