@@ -92,7 +92,8 @@ directed test yet, the column says so.
      - ``sched`` unit test (a weight-0 tenant is never dispatched, weights reset between
        phases); top-level ``corner`` (weight set to zero while the tenant holds a ready step:
        it is not dispatched again, the other tenant runs at least as fast, and once the weight
-       is back it waits for at most one step of the other). Tag wrap is not reached in simulation
+       is back it waits for at most one step of the other). The ``sched`` unit test also drives V
+       past 2^48 while a tenant holds work without being a candidate
    * - DR-09
      - With the block reset alone in mid-traffic, late R beats on a reused ID are
        taken as a new step's weights, and late B responses underflow the outstanding

@@ -229,7 +229,7 @@ simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the 
 | proof | what is proved | engine | result |
 |---|---|---|---|
 | `sched_board` | the scheduler sends step (l, t) only while its job holds its slot without an error or an abort, with l and t inside the job, after (l-1, t) and (l, t-1) are reported OK by all six units, once, and with its tag free; a slot returns to the fetcher only with no step in flight | k-induction, smtbmc with bitwuzla | proved, k = 12 |
-| `sched_wait` | a tenant that becomes a candidate without debt waits for at most the one step already picked and then one step of each other tenant, as long as every finish tag is within 2^46 of the virtual time | k-induction, smtbmc with bitwuzla | proved, k = 14 |
+| `sched_wait` | a tenant that becomes a candidate without debt waits for at most the one step already picked and then one step of each other tenant | k-induction, smtbmc with bitwuzla | proved, k = 14 |
 | `dma_window` | every burst presented on AR or AW lies inside one of its tenant's windows enabled for its direction, as the window stood when the burst was checked, within one 4 KB page and at most 16 beats; window registers, client requests, cuts, resets and the AXI slave are free | k-induction, smtbmc with yices | proved, k = 4 |
 | `row_count_wdec` | every group the weight decoder hands to the MAC array carries a live step's tag and phase, rows come in the step's order without interleaving inside a row, a row starts exactly when none of its step is open and holds exactly K / LANES groups with the row end on the last, and a step reported OK has handed over its last group | k-induction, smtbmc with bitwuzla | proved, k = 1 |
 | `row_count_mac` | under exactly those group rules, assumed, every row the MAC array accumulates holds K / LANES groups of one row, and a step's rows leave the array once each, in order, all before its OK | k-induction, smtbmc with bitwuzla | not closed (see known issues) |
