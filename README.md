@@ -77,7 +77,7 @@ make lint test elab
 | `make elab` | Yosys elaboration of both builds, flat and with the hierarchy kept, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` (two sets of 30), each applied to a copy and run against its unit or top-level test; `MUTANTS="m36 m37"` picks rows; outside CI |
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
-| `make pnr` | the pnr build through layout, then `syn/report --pnr`: setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed; outside CI |
+| `make pnr` | each unit at the proof size through layout, one after another (`PNR_UNITS` picks them, `make pnr-<unit>` runs one), each followed by `syn/report --pnr`: setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed; outside CI |
 | `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size, closing with the count proved; outside CI |
 | `make coverage` | the `make test` suite with Verilator line and covergroup coverage, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or on an unhit bin; outside CI |
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
@@ -199,9 +199,9 @@ a job posted during the reset) goes out at once.
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
 | random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
 | mutation testing, first set of 30 deliberate test bugs (six rows redrawn after their lines were removed) | 27 killed (m34 by a state test added later), 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
-| mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 25 killed, 2 waived as equivalent (m42, m60), 3 survivors listed as known issues (m54, and m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
-| proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); newcomer wait bound: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); K nonzeros per row: not closed, base case to depth 4 | full proofs | `make formal` |
-| line coverage per unit, `make test` suite | lines: every unit at 93.6% or more (state lowest, without its own unit test's data), no exclusions; bins: 123 of 127 hit, so the target fails on four bins (see known issues) | 90% of each unit's lines, every bin | `make coverage` |
+| mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 26 killed (m54 by `addr_carry`, added later), 2 waived as equivalent (m42, m60), 2 survivors listed as known issues (m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
+| proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half not closed within 1,200 s | full proofs | `make formal` |
+| line coverage per unit, `make test` suite | lines, from a run on an earlier RTL and suite: every unit at 93.6% or more (state lowest, without its own unit test's data); bins, test by test: all 127 hit, the last four by `client_stalls` alone; no merged run on the current RTL and suite | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
 
@@ -216,7 +216,8 @@ or a time-out does not. At most two rows per set are waived as equivalent
 (`dv/mutants/waived.tsv`, with `dv/mutants/equiv` running eqy where the module has plain
 ports). In the second set, five rows (m41, m45, m46, m48, m59) survived their first
 killer and were then killed by another existing test, to which the row was changed
-after the run. The whole table has not been run again in one pass since.
+after the run. m54 survived `formats` and is killed by `addr_carry`, a test written
+for it later. The whole table has not been run again in one pass since.
 
 ## Proofs
 
@@ -245,10 +246,11 @@ tag against the virtual time during a wait. The DMA proof needs the queued burst
 agree with the queue pointers and to lie inside a recorded copy of the window that
 admitted them.
 
-The scheduler proofs also have cover tasks, which reach a first dispatch, a step of the
-upper layer and a later frame within 32 steps, so the proofs are not vacuous. On the current
-RTL `make formal` took 10 minutes with three proofs at a time: three proved, both
-covers reached, and `row_count` failed as listed.
+Every proof has a cover task, which shows that its harness reaches the behaviour the
+property is about (for the scheduler a first dispatch, a step of the upper layer and a
+later frame within 32 steps), so the proofs are not vacuous. On the current RTL `make
+formal` took 24 minutes with three tasks at a time: five proved, five covers reached,
+and `row_count_mac` failed at the 1,200 s limit as listed.
 
 ## Coverage
 
@@ -260,15 +262,22 @@ phase of a step (dispatched, weights streaming, writing back, idle), back-pressu
 every AXI channel, the AXI4-Lite channels and the DMA's clients, and every tenant
 control. The target fails below 90% of a unit's lines or on a bin not hit.
 
-The figures below are from a run made before the covergroups, the two tests that hit
-them and the state test's fix were added, on RTL that differs from the current RTL only in
-the scheduler board's choice tree. The state unit test failed in that run (an ordering
-race in its testbench, since fixed), so the state figure lacks that test's lines. No
-line is excluded. A run of the whole target on the current RTL and suite was started but had
-not finished when this was written, so the bin counts and the figures on the final suite
-are not recorded here. The bins were checked test by test: 123 of 127 are hit, and the
-four stalls of DMA client requests that no test reaches are listed in
-`dv/known_issues.txt`.
+The figures below are from a run made before the covergroups, the tests that hit
+them and the state test's fix were added. Since then the scheduler has changed (the
+rweight check at dispatch and the finish-tag rule) and the tests `step_phases`,
+`desc_fields`, `addr_carry` and `client_stalls` have been added, so the table does not
+describe the current RTL and suite. The state unit test failed in that run (an ordering
+race in its testbench, since fixed), so the state figure lacks that test's lines. The
+only lines excluded from coverage are three `default` arms that the state encodings
+cannot reach (job fetcher, weight request issuer, weight unpacker), marked later. No
+whole run of the target on the current RTL and suite has been made, so no bin count of
+one merged run is recorded. The bins were checked test by test: 123 of 127 were hit by
+the earlier tests, and `client_stalls`, run alone with coverage, hits the other four.
+It reaches the descriptor-read stall by back-pressure (AR held low, then four layer
+tables that each straddle a 4 KB page), and the bias-read, state-write and
+completion-write stalls only through the request hold of a memory-side reset. A
+completion write cannot be stalled by back-pressure, because at most four one-beat
+records are in flight against the DMA's queues.
 
 | unit | lines hit | % |
 |---|---|---|
