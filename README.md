@@ -246,9 +246,10 @@ tag against the virtual time during a wait. The DMA proof needs the queued burst
 agree with the queue pointers and to lie inside a recorded copy of the window that
 admitted them.
 
-Every proof has a cover task, which shows that its harness reaches the behaviour the
-property is about (for the scheduler a first dispatch, a step of the upper layer and a
-later frame within 32 steps), so the proofs are not vacuous. On the current RTL `make
+The scheduler, host window and row-count proofs have cover tasks, which show that the
+harness reaches the behaviour the property is about (for the scheduler a first
+dispatch, a step of the upper layer and a later frame within 32 steps), so those proofs
+are not vacuous. The DMA proof has none. On the current RTL `make
 formal` took 24 minutes with three tasks at a time: five proved, five covers reached,
 and `row_count_mac` failed at the 1,200 s limit as listed.
 
