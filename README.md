@@ -204,6 +204,7 @@ a job posted during the reset) goes out at once.
 | line coverage per unit, `make test` suite | lines, from a run on an earlier RTL and suite: every unit at 93.6% or more (state lowest, without its own unit test's data); bins, test by test: all 127 hit, the last four by `client_stalls` alone; no merged run on the current RTL and suite | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
+| layout, each unit at the proof size, 2,500 ps, WC and BC | 3 of 11 units routed (opbuf, mac, state): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 8 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
 
 ## Mutation testing
 
@@ -337,19 +338,52 @@ which became a generic tree that pairs the eight layers as before.
 The area includes 110 RAM macros: 82 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
 Every path meets setup, with the worst at 1,654 ps.
 
+## Layout
+
+The pnr build (4 lanes by 8 streams) maps to 1,068,906 cells, because only the row
+engine shrinks in it and every per-tenant table keeps its 16 tenants. That is far past
+the 40,000 cells the flow takes as one block, so `make pnr` lays out each unit on its
+own at the proof size of the package (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers,
+2 frames). Every unit is run from the one `syn/config.mk` (with `BNP_UNIT` naming the
+unit) and `syn/constraint.sdc`. A unit's interface ports become plain ports of the
+block (`read_slang --allow-toplevel-iface-ports`), and every input and output gets its
+own minimum and maximum delay against the one clock at 2,500 ps. At the proof size the
+RAM wrapper keeps arrays below the smallest macro depth in flops, which only the job
+fetcher's layer table needs. The scheduler and the DMA unit place their pins one track
+apart, because their 6,799 and 6,159 pins do not fit a die sized by utilization at two.
+`syn/report --pnr` reads each routed unit at the WC and BC corners.
+
+The layout run of this release did not finish. Detailed routing of one of these small
+units took 40 minutes to over an hour here and 4 to 7 GB. With several routers and
+simulation builds sharing the 23 GB build machine, the kernel ended the routers of
+five units for memory. The results so far follow. The units that were routed have the
+same RTL as this release.
+
+| unit | cells | pins | result |
+|---|---|---|---|
+| opbuf | 3,399 | 1,477 | routed: setup WNS +978.5 ps (WC), +1,341.7 ps (BC); hold WNS +43.2 ps (WC), +40.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,886 um2 at 36%; 4 macros of 64 x 256 |
+| mac | 14,697 | 1,151 | routed: setup WNS +941.0 ps (WC), +1,350.4 ps (BC); hold WNS +36.9 ps (WC), +23.3 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,232 um2 at 37% |
+| state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
+| contain | 11,744 | 219 | placed and clock tree built; detailed routing ended for memory once and not finished on its second run |
+| host_if | 18,003 | 1,857 | placed and clock tree built; detailed routing ended for memory in its fourth iteration (115 violations left) and not finished on its second run |
+| sched | 22,004 | 6,799 | placed, clock tree built and globally routed, on the scheduler before its last change; detailed routing stopped to free memory |
+| cell | 40,780 | 1,018 | placed and clock tree built; stopped during global routing to free memory |
+| wdec | 42,432 | 2,081 | synthesized; stopped during global placement |
+| act | 58,276 | 1,028 | synthesized; stopped after global placement |
+| job_fetch | 59,081 | 2,359 | synthesized only |
+| dma | 75,619 | 6,159 | synthesized only |
+
+Even at the proof size five units stay above 40,000 cells. They will need the machine
+to themselves, one router at a time, or a split into their own sub-blocks.
+
 ## Known issues
 
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- There is no layout yet. `make pnr` was started on the current RTL and stopped after
-  synthesis, because the pnr build maps to 1,068,906 cells (act 276,529, dma 174,878,
-  cell 187,276, sched 126,899). Only the row engine shrinks in that build, and every
-  per-tenant table keeps its 16 tenants. A block of that size is far beyond what the flow can route on the
-  build machine (about 18 GB for 60,000 cells), and past the 40,000 cells above which
-  a block is laid out at a reduced size or unit by unit. That layout configuration is
-  still to be written, so the layout, hold timing and the slow and fast corners have
-  no figure.
+- The layout is not finished (see Layout): three units are routed with every check
+  met, and eight are not, so `make pnr` has not passed and the block has no release
+  name yet.
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
   case and covers, but its induction step at k = 1 is still undecided when
