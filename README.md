@@ -353,11 +353,11 @@ fetcher's layer table needs. The scheduler and the DMA unit place their pins one
 apart, because their 6,799 and 6,159 pins do not fit a die sized by utilization at two.
 `syn/report --pnr` reads each routed unit at the WC and BC corners.
 
-The layout run of this release did not finish. Detailed routing of one of these small
+The layout run on the current RTL did not finish. Detailed routing of one of these small
 units took 40 minutes to over an hour here and 4 to 7 GB. With several routers and
 simulation builds sharing the 23 GB build machine, the kernel ended the routers of
 five units for memory. The results so far follow. The units that were routed have the
-same RTL as this release.
+same RTL as the current one.
 
 | unit | cells | pins | result |
 |---|---|---|---|
