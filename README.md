@@ -83,8 +83,9 @@ make lint test elab
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
-CI has to finish within an hour on a two-core machine. `.ci/run` took 20 minutes on
-eight cores shared with a coverage run; a two-core machine has not been tried. The full-size unit tests, the three long
+CI has to finish within an hour on a two-core machine. `.ci/run` took 52 minutes with
+five jobs on eight cores shared with layout and proof runs (43 tests passed); a
+two-core machine has not been tried. The full-size unit tests, the three long
 top-level tests, the mutation run and the random regression therefore run under their
 own targets, as do the proofs, coverage, the gate-level run, synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because its
 dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
