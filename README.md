@@ -205,7 +205,7 @@ a job posted during the reset) goes out at once.
 | line coverage per unit, `make test` suite | lines, from a run on an earlier RTL and suite: every unit at 93.6% or more (state lowest, without its own unit test's data); bins, test by test: all 127 hit, the last four by `client_stalls` alone; no merged run on the current RTL and suite | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
-| layout, each unit at the proof size, 2,500 ps, WC and BC | 3 of 11 units routed (opbuf, mac, state): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 8 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
+| layout, each unit at the proof size, 2,500 ps, WC and BC | 4 of 11 units routed (opbuf, mac, state, contain): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 7 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
 
 ## Mutation testing
 
@@ -357,7 +357,8 @@ apart, because their 6,799 and 6,159 pins do not fit a die sized by utilization 
 The layout run on the current RTL did not finish. Detailed routing of one of these small
 units took 40 minutes to over an hour here and 4 to 7 GB. With several routers and
 simulation builds sharing the 23 GB build machine, the kernel ended the routers of
-five units for memory. The results so far follow. The units that were routed have the
+five units for memory, and only contain was run again to the end. The results so far
+follow. The units that were routed have the
 same RTL as the current one.
 
 | unit | cells | pins | result |
@@ -365,7 +366,7 @@ same RTL as the current one.
 | opbuf | 3,399 | 1,477 | routed: setup WNS +978.5 ps (WC), +1,341.7 ps (BC); hold WNS +43.2 ps (WC), +40.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,886 um2 at 36%; 4 macros of 64 x 256 |
 | mac | 14,697 | 1,151 | routed: setup WNS +941.0 ps (WC), +1,350.4 ps (BC); hold WNS +36.9 ps (WC), +23.3 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,232 um2 at 37% |
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
-| contain | 11,744 | 219 | placed and clock tree built; detailed routing ended for memory once and not finished on its second run |
+| contain | 11,744 | 219 | routed on its second run: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
 | host_if | 18,003 | 1,857 | placed and clock tree built; detailed routing ended for memory in its fourth iteration (115 violations left) and not finished on its second run |
 | sched | 22,004 | 6,799 | placed, clock tree built and globally routed, on the scheduler before its last change; detailed routing stopped to free memory |
 | cell | 40,780 | 1,018 | placed and clock tree built; stopped during global routing to free memory |
@@ -382,8 +383,8 @@ to themselves, one router at a time, or a split into their own sub-blocks.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- The layout is not finished (see Layout): three units are routed with every check
-  met, and eight are not, so `make pnr` has not passed and the block has no release
+- The layout is not finished (see Layout): four units are routed with every check
+  met, and seven are not, so `make pnr` has not passed and the block has no release
   name yet.
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
