@@ -1,6 +1,7 @@
 // Bit-exact job model on a memory image
 package bnp_ref_pkg;
   import bnp_tb_pkg::*;
+  import bnp_arith_pkg::*;
 
   localparam int LSTM = 0;
   localparam int PLSTM = 1;
@@ -58,46 +59,6 @@ package bnp_ref_pkg;
     int layers;
   } job_t;
 
-  // Round to nearest, ties to even
-  function automatic longint rq(longint value, longint mult, int shift);
-    longint product = value * mult;
-    longint quotient;
-    longint remainder;
-    longint half;
-    if (shift == 0) return product;
-    quotient = product >>> shift;
-    remainder = product - (quotient <<< shift);
-    half = longint'(1) <<< (shift - 1);
-    if (remainder > half || (remainder == half && quotient[0])) return quotient + 1;
-    return quotient;
-  endfunction
-
-  function automatic longint clamp(longint value, longint low, longint high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
-  function automatic longint sat32(longint value);
-    return clamp(value, -64'sd2147483648, 64'sd2147483647);
-  endfunction
-
-  function automatic longint sat24(longint value);
-    return clamp(value, -64'sd8388608, 64'sd8388607);
-  endfunction
-
-  function automatic longint sat_act(longint value);
-    return clamp(value, -64'sd32767, 64'sd32767);
-  endfunction
-
-  function automatic longint sat8(longint value);
-    return clamp(value, -64'sd128, 64'sd127);
-  endfunction
-
-  function automatic longint sat_cell(longint value);
-    return clamp(value, -64'sd32768, 64'sd32767);
-  endfunction
-
   // Decoded matrix, row-major, k entries per row
   class bnp_matrix;
     int rows;
@@ -110,8 +71,6 @@ package bnp_ref_pkg;
     int lanes;
     int streams;
     int max_cols;
-    longint sigmoid_table[129];
-    longint tanh_table[129];
     bnp_mem_image image;
     range_t written[$];
     longint charge;
@@ -126,43 +85,6 @@ package bnp_ref_pkg;
       this.streams = streams;
       this.max_cols = 64 * lanes;
       this.image = image;
-      build_tables();
-    endfunction
-
-    // Activation points from the exact functions
-    function automatic void build_tables();
-      for (int k = 0; k <= 128; k++) begin
-        real x = real'(k) / 16.0;
-        real sig = 1.0 / (1.0 + $exp(-x));
-        real th = (1.0 - $exp(-2.0 * x)) / (1.0 + $exp(-2.0 * x));
-        sigmoid_table[k] = longint'($floor(sig * 16384.0 + 0.5));
-        tanh_table[k] = longint'($floor(th * 16384.0 + 0.5));
-      end
-    endfunction
-
-    function automatic longint activate(longint value, bit is_sigmoid);
-      longint magnitude = value < 0 ? -value : value;
-      int segment = int'(magnitude >>> 8);
-      longint fraction = magnitude & 255;
-      longint result;
-      longint slope;
-      if (segment > 127) segment = 127;
-      if (is_sigmoid) begin
-        slope = sigmoid_table[segment+1] - sigmoid_table[segment];
-        result = sigmoid_table[segment] + ((slope * fraction + 128) >>> 8);
-        return value < 0 ? 16384 - result : result;
-      end
-      slope = tanh_table[segment+1] - tanh_table[segment];
-      result = tanh_table[segment] + ((slope * fraction + 128) >>> 8);
-      return value < 0 ? -result : result;
-    endfunction
-
-    function automatic longint sigmoid(longint value);
-      return activate(value, 1);
-    endfunction
-
-    function automatic longint tanh(longint value);
-      return activate(value, 0);
     endfunction
 
     // Widths by type

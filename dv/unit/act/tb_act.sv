@@ -4,6 +4,7 @@
 // with random back-pressure and resets the unit once in mid-traffic.
 module tb_act;
   import bnp_pkg::*;
+  import bnp_arith_pkg::*;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CELLS = 5;
@@ -54,7 +55,6 @@ module tb_act;
   int reset_step = 50;
 
   // Model state
-  int base_point[2][ACT_SEGMENTS+1];
   cmd_t cmd_by_tag[STEP_TAGS];
   outstanding_t outstanding[$];
   row_meta_t mac_rows[$];
@@ -92,50 +92,6 @@ module tb_act;
   int kills = 0;
   int ignored_kills = 0;
 
-  // Arithmetic of the specification
-  function automatic longint rq(longint value, longint mult, int shift);
-    longint product = value * mult;
-    longint quotient;
-    longint remainder;
-    longint half;
-    if (shift == 0) return product;
-    quotient = product >>> shift;
-    remainder = product - (quotient <<< shift);
-    half = longint'(1) <<< (shift - 1);
-    if (remainder > half || (remainder == half && quotient[0])) return quotient + 1;
-    return quotient;
-  endfunction
-
-  function automatic longint clamp(longint value, longint low, longint high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
-  function automatic longint sat24(longint value);
-    return clamp(value, -(longint'(1) <<< 23), (longint'(1) <<< 23) - 1);
-  endfunction
-
-  function automatic longint sat_a(longint value);
-    return clamp(value, -32767, 32767);
-  endfunction
-
-  function automatic longint sat8(longint value);
-    return clamp(value, -128, 127);
-  endfunction
-
-  function automatic longint activate(bit use_tanh, longint a);
-    longint magnitude = a < 0 ? -a : a;
-    longint k = magnitude >>> 8;
-    longint u = magnitude & 255;
-    longint y;
-    if (k > 127) k = 127;
-    y = base_point[use_tanh][k] +
-        (((base_point[use_tanh][k+1] - base_point[use_tanh][k]) * u + 128) >>> 8);
-    if (a < 0) return use_tanh ? -y : 16384 - y;
-    return y;
-  endfunction
-
   function automatic longint model_value(cmd_t cmd, row_meta_t meta, int stream,
                                          longint sx, longint sh);
     longint qx;
@@ -150,7 +106,7 @@ module tb_act;
       qx = sat24(rq(sx, cmd.gate_rq[0].mult, cmd.gate_rq[0].shift));
       if (cmd.fc_act == FA_NONE) return sat8(qx);
       if (cmd.fc_act == FA_RELU) return sat8(qx) < 0 ? 0 : sat8(qx);
-      y = activate(cmd.fc_act == FA_TANH, sat_a(qx));
+      y = activate(cmd.fc_act == FA_TANH, sat_act(qx));
       return sat8(rq(y, cmd.out_rq.mult, cmd.out_rq.shift));
     end
     pair_x = cmd.gate_rq[2*meta.gate];
@@ -158,10 +114,10 @@ module tb_act;
     qx = sat24(rq(sx, pair_x.mult, pair_x.shift));
     qh = sat24(rq(sh, pair_h.mult, pair_h.shift));
     if (cmd.ltype == LT_GRU && meta.gate == GATE_N) begin
-      a = sat_a(qx + sat24(rq(qh, gru_r[stream], 14)));
+      a = sat_act(qx + sat24(rq(qh, gru_r[stream], 14)));
       use_tanh = 1'b1;
     end else begin
-      a = sat_a(qx + qh);
+      a = sat_act(qx + qh);
       use_tanh = cmd.ltype == LT_GRU ? 1'b0 : meta.gate == GATE_G;
     end
     y = activate(use_tanh, a);
@@ -473,11 +429,6 @@ module tb_act;
     void'($value$plusargs("reset_step=%d", reset_step));
     void'($urandom(seed));
     $display("seed %0d, %0d steps, ACT_LANES %0d, ACT_CHUNKS %0d", seed, steps, ACT_LANES, ACT_CHUNKS);
-    for (int point = 0; point <= ACT_SEGMENTS; point++) begin
-      automatic real x = real'(point) / 16.0;
-      base_point[0][point] = int'($floor(1.0 / (1.0 + $exp(-x)) * 16384.0 + 0.5));
-      base_point[1][point] = int'($floor($tanh(x) * 16384.0 + 0.5));
-    end
     for (int kind = 0; kind < 4; kind++) begin
       count_kind[kind] = 0;
       count_fc[kind] = 0;

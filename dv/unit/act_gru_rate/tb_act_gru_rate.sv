@@ -4,6 +4,7 @@
 // array cycles plus the unit's pipeline depth, and every chunk must match the model.
 module tb_act_gru_rate;
   import bnp_pkg::*;
+  import bnp_arith_pkg::*;
 
   localparam int CELLS = 48;
   localparam int GATES = 3;
@@ -40,7 +41,6 @@ module tb_act_gru_rate;
   // then STAGES pipeline registers and the output buffer.
   int pipeline_depth;
 
-  int base_point[2][ACT_SEGMENTS+1];
   requant_t gate_rq[8];
   longint gru_r[STREAMS];
   chunk_t expected[$];
@@ -58,47 +58,14 @@ module tb_act_gru_rate;
   bit hold_full = 0;
   bit done_seen = 0;
 
-  function automatic longint rq(longint value, longint mult, int shift);
-    longint product = value * mult;
-    longint quotient;
-    longint remainder;
-    longint half;
-    if (shift == 0) return product;
-    quotient = product >>> shift;
-    remainder = product - (quotient <<< shift);
-    half = longint'(1) <<< (shift - 1);
-    if (remainder > half || (remainder == half && quotient[0])) return quotient + 1;
-    return quotient;
-  endfunction
-
-  function automatic longint clamp(longint value, longint low, longint high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
-  function automatic longint activate(bit use_tanh, longint a);
-    longint magnitude = a < 0 ? -a : a;
-    longint k = magnitude >>> 8;
-    longint u = magnitude & 255;
-    longint y;
-    if (k > 127) k = 127;
-    y = base_point[use_tanh][k] +
-        (((base_point[use_tanh][k+1] - base_point[use_tanh][k]) * u + 128) >>> 8);
-    if (a < 0) return use_tanh ? -y : 16384 - y;
-    return y;
-  endfunction
-
   function automatic longint model_value(row_meta_t meta, int stream, longint sx, longint sh);
     requant_t pair_x = gate_rq[2*meta.gate];
     requant_t pair_h = gate_rq[2*meta.gate+1];
-    longint qx = clamp(rq(sx, pair_x.mult, pair_x.shift), -(1 <<< 23), (1 <<< 23) - 1);
-    longint qh = clamp(rq(sh, pair_h.mult, pair_h.shift), -(1 <<< 23), (1 <<< 23) - 1);
+    longint qx = sat24(rq(sx, pair_x.mult, pair_x.shift));
+    longint qh = sat24(rq(sh, pair_h.mult, pair_h.shift));
     longint y;
-    if (meta.gate == GATE_N) begin
-      qh = clamp(rq(qh, gru_r[stream], 14), -(1 <<< 23), (1 <<< 23) - 1);
-    end
-    y = activate(meta.gate == GATE_N, clamp(qx + qh, -32767, 32767));
+    if (meta.gate == GATE_N) qh = sat24(rq(qh, gru_r[stream], 14));
+    y = activate(meta.gate == GATE_N, sat_act(qx + qh));
     if (meta.gate == GATE_R) gru_r[stream] = y;
     return y;
   endfunction
@@ -199,11 +166,6 @@ module tb_act_gru_rate;
 
   initial begin
     pipeline_depth = ACT_CHUNKS + u_dut.STAGES;
-    for (int point = 0; point <= ACT_SEGMENTS; point++) begin
-      automatic real x = real'(point) / 16.0;
-      base_point[0][point] = int'($floor(1.0 / (1.0 + $exp(-x)) * 16384.0 + 0.5));
-      base_point[1][point] = int'($floor($tanh(x) * 16384.0 + 0.5));
-    end
     void'($urandom(7));
     for (int pair = 0; pair < 8; pair++) begin
       gate_rq[pair].reserved = '0;

@@ -2,6 +2,7 @@
 // to act_table.txt for the check script.
 module tb_act_table;
   import bnp_pkg::*;
+  import bnp_arith_pkg::*;
 
   localparam int LATENCY = 5;
   localparam int INPUTS = 1 << ACT_IN_W;
@@ -35,15 +36,6 @@ module tb_act_table;
   real worst[2] = '{0.0, 0.0};
   int file;
 
-  function automatic int sat_a(int raw);
-    return raw < -32767 ? -32767 : raw;
-  endfunction
-
-  function automatic real exact(bit use_tanh, int value);
-    real x = real'(value) / 4096.0;
-    return use_tanh ? $tanh(x) : 1.0 / (1.0 + $exp(-x));
-  endfunction
-
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
@@ -65,7 +57,7 @@ module tb_act_table;
       automatic int raw = (index % INPUTS) - INPUTS / 2;
       if (feed) begin
         tanh_sel = index >= INPUTS;
-        a = ACT_IN_W'(sat_a(raw));
+        a = ACT_IN_W'(sat_act(raw));
         sent_raw.push_back(raw);
         sent_tanh.push_back(tanh_sel);
       end
@@ -76,13 +68,14 @@ module tb_act_table;
       if (valid_pipe[LATENCY-1]) begin
         automatic int raw_out = sent_raw.pop_front();
         automatic bit tanh_out = sent_tanh.pop_front();
-        automatic real error = real'(y) / 16384.0 - exact(tanh_out, sat_a(raw_out));
+        automatic real x = real'(sat_act(raw_out)) / 4096.0;
+        automatic real error = real'(y) / 16384.0 - exact_activation(tanh_out, x);
         if (error < 0.0) error = -error;
         if (error > worst[tanh_out]) worst[tanh_out] = error;
         if (error > LIMIT) begin
           errors++;
           if (errors < 10) $error("%s(%0d) = %0d, error %g", tanh_out ? "tanh" : "sigmoid",
-                                  sat_a(raw_out), y, error);
+                                  sat_act(raw_out), y, error);
         end
         $fdisplay(file, "%0d %0d %0d", tanh_out, raw_out, y);
         received++;

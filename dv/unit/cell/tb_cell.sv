@@ -5,6 +5,7 @@
 // buffer (m_t), kills steps and resets the unit once in mid-traffic.
 module tb_cell;
   import bnp_pkg::*;
+  import bnp_arith_pkg::*;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CELLS = 5;
@@ -75,7 +76,6 @@ module tb_cell;
   bit trace = 0;
 
   // Model state
-  int base_point[ACT_SEGMENTS+1];
   outstanding_t outstanding[$];
   gate_chunk_t gate_source[$];
   cstate_chunk_t cstate_source[$];
@@ -107,36 +107,6 @@ module tb_cell;
   int stalls = 0;
   int kills = 0;
   int ignored_kills = 0;
-
-  // Arithmetic of the specification
-  function automatic longint rq(longint value, longint mult, int shift);
-    longint product = value * mult;
-    longint quotient;
-    longint remainder;
-    longint half;
-    if (shift == 0) return product;
-    quotient = product >>> shift;
-    remainder = product - (quotient <<< shift);
-    half = longint'(1) <<< (shift - 1);
-    if (remainder > half || (remainder == half && quotient[0])) return quotient + 1;
-    return quotient;
-  endfunction
-
-  function automatic longint clamp(longint value, longint low, longint high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
-  function automatic longint tanh_q14(longint a);
-    longint magnitude = a < 0 ? -a : a;
-    longint k = magnitude >>> 8;
-    longint u = magnitude & 255;
-    longint y;
-    if (k > 127) k = 127;
-    y = base_point[k] + (((base_point[k+1] - base_point[k]) * u + 128) >>> 8);
-    return a < 0 ? -y : y;
-  endfunction
 
   // Stimulus
   function automatic longint random_sigmoid();
@@ -233,18 +203,17 @@ module tb_cell;
           longint hq;
           if (ltype == LT_GRU) begin
             longint z = gates[GATE_Z][stream];
-            c = clamp(rq(8 * z * prev_value[stream] + (16384 - z) * gates[GATE_N][stream], 1, 17),
-                      -32768, 32767);
+            c = sat_cell(rq(8 * z * prev_value[stream] + (16384 - z) * gates[GATE_N][stream], 1, 17));
             hq = c;
           end else begin
-            c = clamp(rq(8 * gates[GATE_F][stream] * prev_value[stream] +
-                         gates[GATE_I][stream] * gates[GATE_G][stream], 1, 17), -32768, 32767);
-            hq = rq(gates[GATE_O][stream] * tanh_q14(clamp(2 * c, -32767, 32767)), 1, 14);
+            c = sat_cell(rq(8 * gates[GATE_F][stream] * prev_value[stream] +
+                            gates[GATE_I][stream] * gates[GATE_G][stream], 1, 17));
+            hq = rq(gates[GATE_O][stream] * tanh(sat_act(2 * c)), 1, 14);
           end
           if (c == 32767) rail_high++;
           if (c == -32768) rail_low++;
           column.c[stream] = CELL_W'(c);
-          column.h[stream] = W8_W'(clamp(rq(hq, out_rq.mult, out_rq.shift), -128, 127));
+          column.h[stream] = W8_W'(sat8(rq(hq, out_rq.mult, out_rq.shift)));
         end
         column.col = cell_index;
         column.wr_c = 1'b1;
@@ -523,10 +492,6 @@ module tb_cell;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("seed %0d, %0d steps, ACT_LANES %0d, ACT_CHUNKS %0d", seed, steps, ACT_LANES, ACT_CHUNKS);
-    for (int point = 0; point <= ACT_SEGMENTS; point++) begin
-      automatic real x = real'(point) / 16.0;
-      base_point[point] = int'($floor($tanh(x) * 16384.0 + 0.5));
-    end
     for (int ltype = 0; ltype < 4; ltype++) count_type[ltype] = 0;
 
     step.cmd_valid = 1'b0;

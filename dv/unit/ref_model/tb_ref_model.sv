@@ -2,6 +2,7 @@
 module tb_ref_model;
   import bnp_tb_pkg::*;
   import bnp_ref_pkg::*;
+  import bnp_arith_pkg::*;
 
   bit clk = 0;
   int cycle = 0;
@@ -34,7 +35,7 @@ module tb_ref_model;
     check(rq(12345, 3, 0) == 37035, "rq with shift 0 is the product");
   endtask
 
-  task automatic check_tables(bnp_ref_model model);
+  task automatic check_tables();
     int handle = $fopen("activation_table.txt", "r");
     int index;
     longint sig;
@@ -46,10 +47,10 @@ module tb_ref_model;
       return;
     end
     while ($fscanf(handle, "%d %d %d", index, sig, th) == 3) begin
-      check(model.sigmoid_table[index] == sig, $sformatf("sigmoid point %0d: %0d against %0d", index,
-                                                         model.sigmoid_table[index], sig));
-      check(model.tanh_table[index] == th, $sformatf("tanh point %0d: %0d against %0d", index,
-                                                     model.tanh_table[index], th));
+      check(activation_point(1'b0, index) == sig, $sformatf("sigmoid point %0d: %0d against %0d",
+                                                            index, activation_point(1'b0, index), sig));
+      check(activation_point(1'b1, index) == th, $sformatf("tanh point %0d: %0d against %0d", index,
+                                                           activation_point(1'b1, index), th));
       count++;
     end
     $fclose(handle);
@@ -60,8 +61,8 @@ module tb_ref_model;
       real x = real'(value) / 4096.0;
       real sig_exact = 1.0 / (1.0 + $exp(-x));
       real th_exact = (1.0 - $exp(-2.0 * x)) / (1.0 + $exp(-2.0 * x));
-      real sig_error = real'(model.sigmoid(value)) / 16384.0 - sig_exact;
-      real th_error = real'(model.tanh(value)) / 16384.0 - th_exact;
+      real sig_error = real'(sigmoid(value)) / 16384.0 - sig_exact;
+      real th_error = real'(tanh(value)) / 16384.0 - th_exact;
       if (sig_error < 0) sig_error = -sig_error;
       if (th_error < 0) th_error = -th_error;
       check(sig_error <= 1.0 / 1024.0, $sformatf("sigmoid error at %0d", value));
@@ -109,10 +110,8 @@ module tb_ref_model;
   endtask
 
   initial begin
-    bnp_mem_image empty = new;
-    bnp_ref_model model = new(16, 64, empty);
     check_rounding();
-    check_tables(model);
+    check_tables();
     run_case("refcheck_pnr");
     run_case("refcheck_full");
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
