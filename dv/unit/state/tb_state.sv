@@ -67,6 +67,12 @@ module tb_state;
   int col_index;
   int col_number;
 
+  // New steps reach the column source and the cell-record sink through a nonblocking
+  // handoff, so both see a step one edge after the scheduler model posts it, whichever
+  // always block the simulator runs first.
+  bit posted_valid;
+  int posted_step;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
@@ -432,6 +438,7 @@ module tb_state;
   always @(posedge clk) begin
     step.cmd_valid  <= 1'b0;
     step.kill_valid <= 1'b0;
+    posted_valid    <= 1'b0;
     if (!rst_n) begin
       sched_queue.delete();
       tag_busy = '0;
@@ -553,8 +560,8 @@ module tb_state;
           step.cmd.active_mask <= st.active_mask;
           step.cmd.zero_mask <= st.zero_mask;
           sched_queue.push_back(step_count);
-          cs_queue.push_back(step_count);
-          col_queue.push_back(step_count);
+          posted_valid <= 1'b1;
+          posted_step <= step_count;
           step_count++;
           sched_left--;
         end
@@ -570,6 +577,9 @@ module tb_state;
       cs_queue.delete();
       cs_chunk = 0;
     end else begin
+      if (posted_valid) begin
+        cs_queue.push_back(posted_step);
+      end
       // Steps without records, and dead steps, drop out of the expected order
       while (cs_queue.size() != 0 && (steps[cs_queue[0]].ltype == LT_FC || (step_dead(
           cs_queue[0]
@@ -654,6 +664,9 @@ module tb_state;
   task automatic send_column(int id, int number, bit wr_h, bit wr_out, bit wr_c, bit last);
     logic [STREAMS-1:0][  W8_W-1:0] h;
     logic [STREAMS-1:0][CELL_W-1:0] c;
+    if (cycle < steps[id].sent) begin
+      fail($sformatf("test bug: column of step %0d ahead of its step command", id));
+    end
     for (int s = 0; s < STREAMS; s++) begin
       h[s] = W8_W'($urandom());
       c[s] = CELL_W'($urandom());
@@ -714,6 +727,9 @@ module tb_state;
       col_index  = 0;
       col_number = 0;
     end else begin
+      if (posted_valid) begin
+        col_queue.push_back(posted_step);
+      end
       if (col.valid && col.ready) begin
         taken_step[cycle] = pending_col.id;
         if (steps[pending_col.id].done < 0) begin
@@ -728,10 +744,8 @@ module tb_state;
           col_index  = 0;
           col_number = 0;
         end
-        // A step killed on intake offers its first column in its kill cycle. The
-        // scheduler model can queue a step at this same edge, and a column never
-        // goes ahead of its step command, so wait for the cycle the step is sent.
-        if (col_queue.size() != 0 && cycle >= steps[col_queue[0]].sent &&
+        // A step killed on intake offers its first column in its kill cycle
+        if (col_queue.size() != 0 &&
             ($urandom_range(99) < col_pct || cycle == steps[col_queue[0]].kill_due) &&
             (!steps[col_queue[0]].take_kill || cycle == steps[col_queue[0]].kill_due)) begin
           int id;
