@@ -1,6 +1,6 @@
 // Descriptor beat intake. Job descriptors and model headers are checked here in one
-// stage. The two beats of a layer descriptor are paired up and passed on to the layer
-// pipeline, which is possible because the beats of one request arrive back to back.
+// stage. The first beat of a layer descriptor is kept, and the pair goes on to the layer
+// pipeline in the cycle of the second beat, so a layer comes at most every other cycle.
 module bnp_fetch_check
   import bnp_pkg::*;
   import bnp_fetch_pkg::*;
@@ -113,13 +113,11 @@ module bnp_fetch_check
   // Results
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_valid <= 1'b0;
+      job_valid   <= 1'b0;
       model_valid <= 1'b0;
-      launch_valid <= 1'b0;
     end else begin
-      job_valid <= in_valid && in_route.kind == RD_JOB;
+      job_valid   <= in_valid && in_route.kind == RD_JOB;
       model_valid <= in_valid && in_route.kind == RD_MODEL;
-      launch_valid <= in_valid && in_route.kind == RD_LAYERS && in_index[0];
     end
   end
 
@@ -166,11 +164,13 @@ module bnp_fetch_check
       first_half <= in_data;
       first_err  <= in_err;
     end
-    launch_ctx   <= in_route.ctx;
-    launch_layer <= in_index[BEAT_INDEX_W-1:1];
-    launch_last  <= in_last;
-    launch_err   <= (first_err != DE_OK) ? first_err : in_err;
-    launch_desc  <= layer_desc_t'({in_data, first_half});
   end
+
+  assign launch_valid = in_valid && in_route.kind == RD_LAYERS && in_index[0];
+  assign launch_ctx   = in_route.ctx;
+  assign launch_layer = in_index[BEAT_INDEX_W-1:1];
+  assign launch_last  = in_last;
+  assign launch_err   = (first_err != DE_OK) ? first_err : in_err;
+  assign launch_desc  = layer_desc_t'({in_data, first_half});
 
 endmodule

@@ -1,7 +1,8 @@
-// Layer descriptor pipeline. Each layer is checked in validation order, then its
-// widths, region bases, charge and step bytes are built up over six stages and the
-// decoded entry is written to the descriptor table. Running sums over the layers of a
-// job are kept per context, and the first failure of a job is kept for its end.
+// Layer descriptor pipeline. Each layer is checked in validation order, and the
+// decoded descriptor fields of a layer that passes are written to the descriptor table
+// a cycle later. Its region bases, charge and step bytes are built up over the next
+// four stages and written last. Running sums over the layers of a job are kept per
+// context, and the first failure of a job is kept for its end.
 module bnp_fetch_layer
   import bnp_pkg::*;
   import bnp_fetch_pkg::*;
@@ -26,9 +27,13 @@ module bnp_fetch_layer
 
     input logic [CONTEXTS-1:0][JSLOT_W-1:0] ctx_jslot,
 
-    output logic write_valid,
-    output logic [TABLE_ADDR_W-1:0] write_addr,
-    output layer_entry_t write_entry,
+    output logic fields_write_valid,
+    output logic [TABLE_ADDR_W-1:0] fields_write_addr,
+    output layer_fields_t fields_write_data,
+
+    output logic sums_write_valid,
+    output logic [TABLE_ADDR_W-1:0] sums_write_addr,
+    output layer_sums_t sums_write_data,
 
     output logic end_valid,
     output fetch_result_t end_result
@@ -105,7 +110,7 @@ module bnp_fetch_layer
   logic s1_valid;
   layer_tag_t s1_tag;
   dma_err_e s1_err;
-  layer_entry_t s1_entry;
+  layer_fields_t s1_fields;
   layer_bad_t s1_bad;
   logic [DIM_W:0] s1_in_rec;
   logic [DIM_W-1:0] s1_k_gate;
@@ -118,7 +123,11 @@ module bnp_fetch_layer
   logic s2_valid;
   layer_tag_t s2_tag;
   logic s2_write;
-  layer_entry_t s2_entry;
+  wfmt_e s2_gate_fmt;
+  wfmt_e s2_proj_fmt;
+  logic [DIM_W-1:0] s2_rec_width;
+  logic [ROW_W-1:0] s2_gate_rows;
+  logic [KSUM_W-1:0] s2_k_proj;
   logic [KSUM_W-1:0] s2_k_gate;
   logic [KCOUNT_W-1:0] s2_kcount_gate;
   logic [KCOUNT_W-1:0] s2_kcount_proj;
@@ -133,7 +142,9 @@ module bnp_fetch_layer
   logic s3_valid;
   layer_tag_t s3_tag;
   logic s3_write;
-  layer_entry_t s3_entry;
+  wfmt_e s3_gate_fmt;
+  wfmt_e s3_proj_fmt;
+  logic [DIM_W-1:0] s3_rec_width;
   logic [WPROD_W-1:0] s3_wprod_gate;
   logic [WPROD_W-1:0] s3_wprod_proj;
   logic [CPROD_W-1:0] s3_charge_gate;
@@ -148,7 +159,8 @@ module bnp_fetch_layer
   logic s4_valid;
   layer_tag_t s4_tag;
   logic s4_write;
-  layer_entry_t s4_entry;
+  logic [DIM_W-1:0] s4_rec_width;
+  logic [CHARGE_W-1:0] s4_charge;
   logic [WBYTES_W-1:0] s4_wbytes_gate;
   logic [WBYTES_W-1:0] s4_wbytes_proj;
   logic [STEP_BYTES_W-1:0] s4_io_bytes;
@@ -164,7 +176,10 @@ module bnp_fetch_layer
   logic s5_valid;
   layer_tag_t s5_tag;
   logic s5_write;
-  layer_entry_t s5_entry;
+  logic [AXI_ADDR_W-1:0] s5_x_base;
+  logic [AXI_ADDR_W-1:0] s5_out_base;
+  logic [AXI_ADDR_W-1:0] s5_h_base;
+  logic [CHARGE_W-1:0] s5_charge;
   logic [STEP_BYTES_W-1:0] s5_weight_bytes;
   logic [STEP_BYTES_W-1:0] s5_other_bytes;
   logic [ADDR_LOW_W:0] s5_c_low;
@@ -257,28 +272,34 @@ module bnp_fetch_layer
     s1_in_rec <= {1'b0, desc.in_width} + {1'b0, rec_width};
     s1_k_gate <= desc.k_x + desc.k_h;
     s1_cell_recs <= cell_recs;
-    s1_entry <= '0;
-    s1_entry.ltype <= desc.ltype;
-    s1_entry.gate_fmt <= desc.gate_fmt;
-    s1_entry.proj_fmt <= desc.proj_fmt;
-    s1_entry.fc_act <= desc.fc_act;
-    s1_entry.in_width <= desc.in_width;
-    s1_entry.rec_width <= rec_width;
-    s1_entry.out_width <= out_width;
-    s1_entry.cells <= desc.cells;
-    s1_entry.proj <= desc.proj;
-    s1_entry.gate_rows <= gate_rows;
-    s1_entry.k_x <= desc.k_x;
-    s1_entry.k_h <= desc.k_h;
-    s1_entry.k_p <= desc.k_p;
-    s1_entry.gate_wptr <= desc.gate_wptr[AXI_ADDR_W-1:0];
-    s1_entry.gate_bptr <= desc.gate_bptr[AXI_ADDR_W-1:0];
-    s1_entry.proj_wptr <= desc.proj_wptr[AXI_ADDR_W-1:0];
-    s1_entry.proj_bptr <= desc.proj_bptr[AXI_ADDR_W-1:0];
-    s1_entry.gate_rq <= desc.gate_rq;
-    s1_entry.proj_rq <= desc.proj_rq;
-    s1_entry.out_rq <= desc.out_rq;
-    s1_entry.is_last <= launch_last;
+  end
+
+  // The fields are held until the next layer, at least two cycles later, because they
+  // are written to the table from here in stage 2.
+  always_ff @(posedge clk) begin
+    if (launch_valid) begin
+      s1_fields.ltype <= desc.ltype;
+      s1_fields.gate_fmt <= desc.gate_fmt;
+      s1_fields.proj_fmt <= desc.proj_fmt;
+      s1_fields.fc_act <= desc.fc_act;
+      s1_fields.in_width <= desc.in_width;
+      s1_fields.rec_width <= rec_width;
+      s1_fields.out_width <= out_width;
+      s1_fields.cells <= desc.cells;
+      s1_fields.proj <= desc.proj;
+      s1_fields.gate_rows <= gate_rows;
+      s1_fields.k_x <= desc.k_x;
+      s1_fields.k_h <= desc.k_h;
+      s1_fields.k_p <= desc.k_p;
+      s1_fields.gate_wptr <= desc.gate_wptr[AXI_ADDR_W-1:0];
+      s1_fields.gate_bptr <= desc.gate_bptr[AXI_ADDR_W-1:0];
+      s1_fields.proj_wptr <= desc.proj_wptr[AXI_ADDR_W-1:0];
+      s1_fields.proj_bptr <= desc.proj_bptr[AXI_ADDR_W-1:0];
+      s1_fields.gate_rq <= desc.gate_rq;
+      s1_fields.proj_rq <= desc.proj_rq;
+      s1_fields.out_rq <= desc.out_rq;
+      s1_fields.is_last <= launch_last;
+    end
   end
 
   // Stage 2: first failing field and sums of widths
@@ -335,23 +356,32 @@ module bnp_fetch_layer
   always_ff @(posedge clk) begin
     s2_tag <= s1_tag;
     s2_write <= status == ST_OK && !ctx_failed[s1_tag.ctx];
-    s2_entry <= s1_entry;
+    s2_gate_fmt <= s1_fields.gate_fmt;
+    s2_proj_fmt <= s1_fields.proj_fmt;
+    s2_rec_width <= s1_fields.rec_width;
+    s2_gate_rows <= s1_fields.gate_rows;
+    s2_k_proj <= s1_fields.k_p[KSUM_W-1:0];
     s2_k_gate <= s1_k_gate[KSUM_W-1:0];
     s2_kcount_gate <= kcount(s1_k_gate);
-    if (s1_entry.ltype == LT_PLSTM) begin
-      s2_kcount_proj <= kcount(s1_entry.k_p);
-      s2_proj_rows   <= s1_entry.proj[ROW_W-1:0];
-      s2_rows_sum    <= {1'b0, s1_entry.gate_rows} + {1'b0, s1_entry.proj[ROW_W-1:0]};
+    if (s1_fields.ltype == LT_PLSTM) begin
+      s2_kcount_proj <= kcount(s1_fields.k_p);
+      s2_proj_rows   <= s1_fields.proj[ROW_W-1:0];
+      s2_rows_sum    <= {1'b0, s1_fields.gate_rows} + {1'b0, s1_fields.proj[ROW_W-1:0]};
     end else begin
       s2_kcount_proj <= '0;
       s2_proj_rows   <= '0;
-      s2_rows_sum    <= {1'b0, s1_entry.gate_rows};
+      s2_rows_sum    <= {1'b0, s1_fields.gate_rows};
     end
-    s2_io_sum <= {1'b0, s1_entry.in_width} + {1'b0, s1_entry.out_width};
-    s2_rc_sum <= s1_entry.rec_width + {s1_cell_recs[STATE_SUM_W-2:0], 1'b0};
-    s2_frame_cols <= ctx_frames[s1_tag.ctx] * s1_entry.out_width[ROW_W-1:0];
+    s2_io_sum <= {1'b0, s1_fields.in_width} + {1'b0, s1_fields.out_width};
+    s2_rc_sum <= s1_fields.rec_width + {s1_cell_recs[STATE_SUM_W-2:0], 1'b0};
+    s2_frame_cols <= ctx_frames[s1_tag.ctx] * s1_fields.out_width[ROW_W-1:0];
     s2_cell_recs <= s1_cell_recs;
   end
+
+  // Descriptor fields to the table
+  assign fields_write_valid = s2_valid && s2_write;
+  assign fields_write_addr  = {ctx_jslot[s2_tag.ctx], s2_tag.layer};
+  assign fields_write_data  = s1_fields;
 
   // Stage 3: products and running sums
   always_ff @(posedge clk) begin
@@ -365,14 +395,16 @@ module bnp_fetch_layer
   always_ff @(posedge clk) begin
     s3_tag <= s2_tag;
     s3_write <= s2_write;
-    s3_entry <= s2_entry;
-    s3_wprod_gate <= s2_entry.gate_rows * s2_k_gate;
-    s3_wprod_proj <= s2_proj_rows * s2_entry.k_p[KSUM_W-1:0];
-    s3_charge_gate <= s2_entry.gate_rows * s2_kcount_gate;
+    s3_gate_fmt <= s2_gate_fmt;
+    s3_proj_fmt <= s2_proj_fmt;
+    s3_rec_width <= s2_rec_width;
+    s3_wprod_gate <= s2_gate_rows * s2_k_gate;
+    s3_wprod_proj <= s2_proj_rows * s2_k_proj;
+    s3_charge_gate <= s2_gate_rows * s2_kcount_gate;
     s3_charge_proj <= s2_proj_rows * s2_kcount_proj;
     s3_state_off <= ctx_state_sum[s2_tag.ctx];
     s3_scratch_off <= ctx_scratch_sum[s2_tag.ctx];
-    s3_iro_sum <= {2'b00, s2_io_sum} + {1'b0, s2_entry.rec_width, 1'b0};
+    s3_iro_sum <= {2'b00, s2_io_sum} + {1'b0, s2_rec_width, 1'b0};
     s3_rows_sum <= s2_rows_sum;
     s3_cell_recs <= s2_cell_recs;
   end
@@ -389,8 +421,8 @@ module bnp_fetch_layer
   always_ff @(posedge clk) begin
     s4_tag <= s3_tag;
     s4_write <= s3_write;
-    s4_entry <= s3_entry;
-    s4_entry.charge <= CHARGE_W'(s3_charge_gate) + CHARGE_W'(s3_charge_proj);
+    s4_rec_width <= s3_rec_width;
+    s4_charge <= CHARGE_W'(s3_charge_gate) + CHARGE_W'(s3_charge_proj);
     s4_h_high <= ctx_state[s3_tag.ctx][AXI_ADDR_W-1:ADDR_LOW_W];
     s4_h_low <= {1'b0, ctx_state[s3_tag.ctx][ADDR_LOW_W-1:0]} +
         ((ADDR_LOW_W + 1)'(s3_state_off) << BEAT_SHIFT);
@@ -402,8 +434,8 @@ module bnp_fetch_layer
       s4_out_low <= {1'b0, ctx_scratch[s3_tag.ctx][ADDR_LOW_W-1:0]} +
           ((ADDR_LOW_W + 1)'(s3_scratch_off) << BEAT_SHIFT);
     end
-    s4_wbytes_gate <= weight_bytes(s3_wprod_gate, s3_entry.gate_fmt);
-    s4_wbytes_proj <= weight_bytes(s3_wprod_proj, s3_entry.proj_fmt);
+    s4_wbytes_gate <= weight_bytes(s3_wprod_gate, s3_gate_fmt);
+    s4_wbytes_proj <= weight_bytes(s3_wprod_proj, s3_proj_fmt);
     s4_io_bytes <= (STEP_BYTES_W'(s3_iro_sum) << BEAT_SHIFT) +
         (STEP_BYTES_W'(s3_cell_recs) << (BEAT_SHIFT + 2));
     s4_rows_sum <= s3_rows_sum;
@@ -427,35 +459,37 @@ module bnp_fetch_layer
   always_ff @(posedge clk) begin
     s5_tag <= s4_tag;
     s5_write <= s4_write;
-    s5_entry <= s4_entry;
-    s5_entry.h_base <= s4_h_base;
-    s5_entry.out_base <= s4_out_base;
-    s5_c_low <= {1'b0, s4_h_low[ADDR_LOW_W-1:0]} +
-        ((ADDR_LOW_W + 1)'(s4_entry.rec_width) << BEAT_SHIFT);
-    s5_entry.x_base <= ctx_prev_out[s4_tag.ctx];
+    s5_x_base <= ctx_prev_out[s4_tag.ctx];
+    s5_out_base <= s4_out_base;
+    s5_h_base <= s4_h_base;
+    s5_charge <= s4_charge;
+    s5_c_low <= {1'b0, s4_h_low[ADDR_LOW_W-1:0]} + ((ADDR_LOW_W + 1)'(s4_rec_width) << BEAT_SHIFT);
     s5_weight_bytes <= STEP_BYTES_W'(s4_wbytes_gate) + STEP_BYTES_W'(s4_wbytes_proj);
     s5_other_bytes <= (STEP_BYTES_W'(s4_rows_sum) << 3) + s4_io_bytes;
   end
 
-  // Stage 6: step bytes and the table write
+  // Stage 6: step bytes and the sums to the table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_valid <= 1'b0;
-      end_valid   <= 1'b0;
+      sums_write_valid <= 1'b0;
+      end_valid <= 1'b0;
     end else begin
-      write_valid <= s5_valid && s5_write;
-      end_valid   <= s5_valid && s5_tag.last;
+      sums_write_valid <= s5_valid && s5_write;
+      end_valid <= s5_valid && s5_tag.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_addr <= {ctx_jslot[s5_tag.ctx], s5_tag.layer};
-    write_entry <= s5_entry;
-    write_entry.c_base <= {
-      s5_entry.h_base[AXI_ADDR_W-1:ADDR_LOW_W] + ADDR_HIGH_W'(s5_c_low[ADDR_LOW_W]),
+    sums_write_addr <= {ctx_jslot[s5_tag.ctx], s5_tag.layer};
+    sums_write_data.x_base <= s5_x_base;
+    sums_write_data.out_base <= s5_out_base;
+    sums_write_data.h_base <= s5_h_base;
+    sums_write_data.c_base <= {
+      s5_h_base[AXI_ADDR_W-1:ADDR_LOW_W] + ADDR_HIGH_W'(s5_c_low[ADDR_LOW_W]),
       s5_c_low[ADDR_LOW_W-1:0]
     };
-    write_entry.step_bytes <= s5_weight_bytes + s5_other_bytes;
+    sums_write_data.charge <= s5_charge;
+    sums_write_data.step_bytes <= s5_weight_bytes + s5_other_bytes;
     if (ctx_failed[s5_tag.ctx]) begin
       end_result <= ctx_fail[s5_tag.ctx];
     end else begin

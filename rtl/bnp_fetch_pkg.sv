@@ -29,6 +29,41 @@ package bnp_fetch_pkg;
     logic [LAYER_W-1:0] layer;
   } fetch_result_t;
 
+  // Layer entry fields decoded from the descriptor in the first stage
+  typedef struct packed {
+    layer_type_e ltype;
+    wfmt_e gate_fmt;
+    wfmt_e proj_fmt;
+    fc_act_e fc_act;
+    logic [DIM_W-1:0] in_width;
+    logic [DIM_W-1:0] rec_width;
+    logic [DIM_W-1:0] out_width;
+    logic [DIM_W-1:0] cells;
+    logic [DIM_W-1:0] proj;
+    logic [ROW_W-1:0] gate_rows;
+    logic [K_W-1:0] k_x;
+    logic [K_W-1:0] k_h;
+    logic [K_W-1:0] k_p;
+    logic [AXI_ADDR_W-1:0] gate_wptr;
+    logic [AXI_ADDR_W-1:0] gate_bptr;
+    logic [AXI_ADDR_W-1:0] proj_wptr;
+    logic [AXI_ADDR_W-1:0] proj_bptr;
+    requant_t [7:0] gate_rq;
+    requant_t proj_rq;
+    requant_t out_rq;
+    logic is_last;
+  } layer_fields_t;
+
+  // Layer entry fields built up over the later stages
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] x_base;
+    logic [AXI_ADDR_W-1:0] out_base;
+    logic [AXI_ADDR_W-1:0] h_base;
+    logic [AXI_ADDR_W-1:0] c_base;
+    logic [CHARGE_W-1:0] charge;
+    logic [STEP_BYTES_W-1:0] step_bytes;
+  } layer_sums_t;
+
   // Job descriptor fields kept for the rest of the fetch
   typedef struct packed {
     logic [JOB_ID_W-1:0] job_id;

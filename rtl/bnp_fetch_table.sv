@@ -1,5 +1,7 @@
-// Descriptor table: one decoded layer entry per job slot and layer. Writes from the
-// fetcher win the single port, and the scheduler's read waits for a free cycle.
+// Descriptor table: one decoded layer entry per job slot and layer, kept in two
+// one-port RAMs that are read together. The descriptor fields of a layer are written
+// a cycle after its checks and the sums at the end of the layer pipeline. Writes win
+// the port, and the scheduler's read waits for a cycle without one.
 module bnp_fetch_table
   import bnp_pkg::*;
   import bnp_fetch_pkg::*;
@@ -7,38 +9,101 @@ module bnp_fetch_table
     input logic clk,
     input logic rst_n,
 
-    input logic write_valid,
-    input logic [TABLE_ADDR_W-1:0] write_addr,
-    input layer_entry_t write_entry,
+    input logic fields_write_valid,
+    input logic [TABLE_ADDR_W-1:0] fields_write_addr,
+    input layer_fields_t fields_write_data,
+
+    input logic sums_write_valid,
+    input logic [TABLE_ADDR_W-1:0] sums_write_addr,
+    input layer_sums_t sums_write_data,
 
     bnp_desc_if.owner desc
 );
-  logic [ TABLE_ADDR_W-1:0] addr;
-  logic [LAYER_ENTRY_W-1:0] read_data;
+  // The proof size has 8 entries. We pad the RAMs up to the smallest macro depth, so
+  // that the table is a macro at every size rather than 6,736 bits of flops.
+  localparam int MACRO_MIN_DEPTH = 64;
+  localparam int RAM_DEPTH = (TABLE_DEPTH < MACRO_MIN_DEPTH) ? MACRO_MIN_DEPTH : TABLE_DEPTH;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int FIELDS_W = $bits(layer_fields_t);
+  localparam int SUMS_W = $bits(layer_sums_t);
 
-  assign desc.rd_ready = !write_valid;
-  assign addr = write_valid ? write_addr : {desc.rd_slot, desc.rd_layer};
+  logic [TABLE_ADDR_W-1:0] read_addr;
+  logic [TABLE_ADDR_W-1:0] fields_addr;
+  logic [TABLE_ADDR_W-1:0] sums_addr;
+  logic [FIELDS_W-1:0] fields_rdata;
+  logic [SUMS_W-1:0] sums_rdata;
+  layer_fields_t fields;
+  layer_sums_t sums;
+
+  assign desc.rd_ready = !fields_write_valid && !sums_write_valid;
+  assign read_addr = {desc.rd_slot, desc.rd_layer};
+  assign fields_addr = fields_write_valid ? fields_write_addr : read_addr;
+  assign sums_addr = sums_write_valid ? sums_write_addr : read_addr;
 
   bnp_ram_1p #(
-      .WIDTH(LAYER_ENTRY_W),
-      .DEPTH(TABLE_DEPTH)
-  ) u_ram (
+      .WIDTH(FIELDS_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_fields (
       .clk  (clk),
-      .en   (write_valid || desc.rd_valid),
-      .we   (write_valid),
-      .addr (addr),
-      .wdata(write_entry),
-      .rdata(read_data)
+      .en   (fields_write_valid || desc.rd_valid),
+      .we   (fields_write_valid),
+      .addr (RAM_ADDR_W'(fields_addr)),
+      .wdata(fields_write_data),
+      .rdata(fields_rdata)
+  );
+
+  bnp_ram_1p #(
+      .WIDTH(SUMS_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_sums (
+      .clk  (clk),
+      .en   (sums_write_valid || desc.rd_valid),
+      .we   (sums_write_valid),
+      .addr (RAM_ADDR_W'(sums_addr)),
+      .wdata(sums_write_data),
+      .rdata(sums_rdata)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc.rd_data_valid <= 1'b0;
     end else begin
-      desc.rd_data_valid <= desc.rd_valid && !write_valid;
+      desc.rd_data_valid <= desc.rd_valid && desc.rd_ready;
     end
   end
 
-  assign desc.rd_data = layer_entry_t'(read_data);
+  // Entry
+  assign fields = layer_fields_t'(fields_rdata);
+  assign sums   = layer_sums_t'(sums_rdata);
+
+  always_comb begin
+    desc.rd_data.ltype = fields.ltype;
+    desc.rd_data.gate_fmt = fields.gate_fmt;
+    desc.rd_data.proj_fmt = fields.proj_fmt;
+    desc.rd_data.fc_act = fields.fc_act;
+    desc.rd_data.in_width = fields.in_width;
+    desc.rd_data.rec_width = fields.rec_width;
+    desc.rd_data.out_width = fields.out_width;
+    desc.rd_data.cells = fields.cells;
+    desc.rd_data.proj = fields.proj;
+    desc.rd_data.gate_rows = fields.gate_rows;
+    desc.rd_data.k_x = fields.k_x;
+    desc.rd_data.k_h = fields.k_h;
+    desc.rd_data.k_p = fields.k_p;
+    desc.rd_data.gate_wptr = fields.gate_wptr;
+    desc.rd_data.gate_bptr = fields.gate_bptr;
+    desc.rd_data.proj_wptr = fields.proj_wptr;
+    desc.rd_data.proj_bptr = fields.proj_bptr;
+    desc.rd_data.x_base = sums.x_base;
+    desc.rd_data.out_base = sums.out_base;
+    desc.rd_data.h_base = sums.h_base;
+    desc.rd_data.c_base = sums.c_base;
+    desc.rd_data.gate_rq = fields.gate_rq;
+    desc.rd_data.proj_rq = fields.proj_rq;
+    desc.rd_data.out_rq = fields.out_rq;
+    desc.rd_data.charge = sums.charge;
+    desc.rd_data.step_bytes = sums.step_bytes;
+    desc.rd_data.is_last = fields.is_last;
+  end
 
 endmodule

@@ -94,9 +94,12 @@ module bnp_job_fetch
   logic launch_last;
   dma_err_e launch_err;
   layer_desc_t launch_desc;
-  logic write_valid;
-  logic [TABLE_ADDR_W-1:0] write_addr;
-  layer_entry_t write_entry;
+  logic fields_write_valid;
+  logic [TABLE_ADDR_W-1:0] fields_write_addr;
+  layer_fields_t fields_write_data;
+  logic sums_write_valid;
+  logic [TABLE_ADDR_W-1:0] sums_write_addr;
+  layer_sums_t sums_write_data;
   logic end_valid;
   fetch_result_t end_result;
 
@@ -271,36 +274,42 @@ module bnp_job_fetch
   );
 
   bnp_fetch_layer u_layer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .job_ctx        (job_result.ctx),
-      .job_frames     (job_fields.frames),
-      .job_input_ptr  (job_fields.input_ptr),
-      .job_output_ptr (job_fields.output_ptr),
-      .job_state_ptr  (job_fields.state_ptr),
-      .job_scratch_ptr(job_fields.scratch_ptr),
-      .launch_valid   (launch_valid),
-      .launch_ctx     (launch_ctx),
-      .launch_layer   (launch_layer),
-      .launch_last    (launch_last),
-      .launch_err     (launch_err),
-      .launch_desc    (launch_desc),
-      .ctx_jslot      (ctx_jslot),
-      .write_valid    (write_valid),
-      .write_addr     (write_addr),
-      .write_entry    (write_entry),
-      .end_valid      (end_valid),
-      .end_result     (end_result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job_valid         (job_valid),
+      .job_ctx           (job_result.ctx),
+      .job_frames        (job_fields.frames),
+      .job_input_ptr     (job_fields.input_ptr),
+      .job_output_ptr    (job_fields.output_ptr),
+      .job_state_ptr     (job_fields.state_ptr),
+      .job_scratch_ptr   (job_fields.scratch_ptr),
+      .launch_valid      (launch_valid),
+      .launch_ctx        (launch_ctx),
+      .launch_layer      (launch_layer),
+      .launch_last       (launch_last),
+      .launch_err        (launch_err),
+      .launch_desc       (launch_desc),
+      .ctx_jslot         (ctx_jslot),
+      .fields_write_valid(fields_write_valid),
+      .fields_write_addr (fields_write_addr),
+      .fields_write_data (fields_write_data),
+      .sums_write_valid  (sums_write_valid),
+      .sums_write_addr   (sums_write_addr),
+      .sums_write_data   (sums_write_data),
+      .end_valid         (end_valid),
+      .end_result        (end_result)
   );
 
   bnp_fetch_table u_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write_valid(write_valid),
-      .write_addr (write_addr),
-      .write_entry(write_entry),
-      .desc       (desc)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fields_write_valid(fields_write_valid),
+      .fields_write_addr (fields_write_addr),
+      .fields_write_data (fields_write_data),
+      .sums_write_valid  (sums_write_valid),
+      .sums_write_addr   (sums_write_addr),
+      .sums_write_data   (sums_write_data),
+      .desc              (desc)
   );
 
   // The head moves once the job descriptor beat is in, whatever it held

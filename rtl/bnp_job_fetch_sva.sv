@@ -41,7 +41,9 @@ module bnp_job_fetch_sva
     input logic rd_valid,
     input logic rd_ready,
     input logic rd_data_valid,
-    input logic write_valid
+    input logic fields_write_valid,
+    input logic sums_write_valid,
+    input logic launch_valid
 );
   logic [CTX_W:0] route_count;
   logic [TENANTS-1:0] takeable;
@@ -93,9 +95,14 @@ module bnp_job_fetch_sva
 
   // Descriptor table port
   a_table_write_wins :
-  assert property (write_valid |-> !rd_ready);
+  assert property (fields_write_valid || sums_write_valid |-> !rd_ready);
   a_table_read_data :
   assert property (rd_data_valid == $past(rd_valid && rd_ready));
+
+  // Layer pipeline
+  // The first stage holds a layer's fields for two cycles, which the beat pairing allows
+  a_launch_spacing :
+  assert property (launch_valid |=> !launch_valid);
 
   // Reset
   a_reset_quiet :
@@ -105,39 +112,41 @@ module bnp_job_fetch_sva
 endmodule
 
 bind bnp_job_fetch bnp_job_fetch_sva u_job_fetch_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pending      (ring.pending),
-    .cpl_room     (ring.cpl_room),
-    .enable       (cfg.enable),
-    .hold         (ctrl.hold),
-    .take_valid   (take_valid),
-    .take_tenant  (take_tenant),
-    .advance_valid(advance_valid),
-    .fetch_idle   (ctrl.fetch_idle),
-    .req_valid    (req_valid),
-    .req_ready    (desc_rd.req_ready),
-    .req          (req),
-    .beat_valid   (desc_rd.beat_valid),
-    .route_wr     (route_wr),
-    .route_rd     (route_rd),
-    .start_valid  (start_valid),
-    .start_ready  (job.start_ready),
-    .start_tenant (start_tenant),
-    .start_slot   (start_slot),
-    .start_info   (start_info),
-    .start_status (start_status),
-    .start_field  (start_field),
-    .start_layer  (start_layer),
-    .free_valid   (job.free_valid),
-    .free_tenant  (job.free_tenant),
-    .free_slot    (job.free_slot),
-    .slot_busy    (slot_busy),
-    .fetching     (fetching),
-    .rd_valid     (desc.rd_valid),
-    .rd_ready     (desc.rd_ready),
-    .rd_data_valid(desc.rd_data_valid),
-    .write_valid  (write_valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pending           (ring.pending),
+    .cpl_room          (ring.cpl_room),
+    .enable            (cfg.enable),
+    .hold              (ctrl.hold),
+    .take_valid        (take_valid),
+    .take_tenant       (take_tenant),
+    .advance_valid     (advance_valid),
+    .fetch_idle        (ctrl.fetch_idle),
+    .req_valid         (req_valid),
+    .req_ready         (desc_rd.req_ready),
+    .req               (req),
+    .beat_valid        (desc_rd.beat_valid),
+    .route_wr          (route_wr),
+    .route_rd          (route_rd),
+    .start_valid       (start_valid),
+    .start_ready       (job.start_ready),
+    .start_tenant      (start_tenant),
+    .start_slot        (start_slot),
+    .start_info        (start_info),
+    .start_status      (start_status),
+    .start_field       (start_field),
+    .start_layer       (start_layer),
+    .free_valid        (job.free_valid),
+    .free_tenant       (job.free_tenant),
+    .free_slot         (job.free_slot),
+    .slot_busy         (slot_busy),
+    .fetching          (fetching),
+    .rd_valid          (desc.rd_valid),
+    .rd_ready          (desc.rd_ready),
+    .rd_data_valid     (desc.rd_data_valid),
+    .fields_write_valid(fields_write_valid),
+    .sums_write_valid  (sums_write_valid),
+    .launch_valid      (launch_valid)
 );
 
 `endif
