@@ -359,7 +359,11 @@ RAMs
      - 256 x 512 bits in two banks by beat parity
      - one port each, so a write and a read can go on in the same cycle
    * - descriptor table
-     - 32 slots x 8 layers, one decoded layer entry each
-     - one port, written by the fetcher and read by the scheduler
+     - 32 slots x 8 layers, one decoded layer entry each, in two RAMs (descriptor
+       fields, and bases, charge and step bytes)
+     - one port each, read together by the scheduler. The fetcher writes a layer's
+       fields after its checks and its sums five cycles later.
 
 Flops hold the accumulators, hold registers, tags, windows, buckets and counters.
+At the proof size the descriptor table has 8 entries, and its RAMs are padded to 64,
+the smallest macro depth, so that the table is a macro there too.

@@ -1,7 +1,7 @@
 // Layer descriptor pipeline. Each layer is checked in validation order, and the
 // decoded descriptor fields of a layer that passes are written to the descriptor table
-// a cycle later. Its region bases, charge and step bytes are built up over the next
-// four stages and written last. Running sums over the layers of a job are kept per
+// from the first stage. Its region bases, charge and step bytes are built up over the
+// next five stages and written last. Running sums over the layers of a job are kept per
 // context, and the first failure of a job is kept for its end.
 module bnp_fetch_layer
   import bnp_pkg::*;
@@ -27,6 +27,7 @@ module bnp_fetch_layer
 
     input logic [CONTEXTS-1:0][JSLOT_W-1:0] ctx_jslot,
 
+    output logic fields_write_busy,
     output logic fields_write_valid,
     output logic [TABLE_ADDR_W-1:0] fields_write_addr,
     output layer_fields_t fields_write_data,
@@ -272,34 +273,27 @@ module bnp_fetch_layer
     s1_in_rec <= {1'b0, desc.in_width} + {1'b0, rec_width};
     s1_k_gate <= desc.k_x + desc.k_h;
     s1_cell_recs <= cell_recs;
-  end
-
-  // The fields are held until the next layer, at least two cycles later, because they
-  // are written to the table from here in stage 2.
-  always_ff @(posedge clk) begin
-    if (launch_valid) begin
-      s1_fields.ltype <= desc.ltype;
-      s1_fields.gate_fmt <= desc.gate_fmt;
-      s1_fields.proj_fmt <= desc.proj_fmt;
-      s1_fields.fc_act <= desc.fc_act;
-      s1_fields.in_width <= desc.in_width;
-      s1_fields.rec_width <= rec_width;
-      s1_fields.out_width <= out_width;
-      s1_fields.cells <= desc.cells;
-      s1_fields.proj <= desc.proj;
-      s1_fields.gate_rows <= gate_rows;
-      s1_fields.k_x <= desc.k_x;
-      s1_fields.k_h <= desc.k_h;
-      s1_fields.k_p <= desc.k_p;
-      s1_fields.gate_wptr <= desc.gate_wptr[AXI_ADDR_W-1:0];
-      s1_fields.gate_bptr <= desc.gate_bptr[AXI_ADDR_W-1:0];
-      s1_fields.proj_wptr <= desc.proj_wptr[AXI_ADDR_W-1:0];
-      s1_fields.proj_bptr <= desc.proj_bptr[AXI_ADDR_W-1:0];
-      s1_fields.gate_rq <= desc.gate_rq;
-      s1_fields.proj_rq <= desc.proj_rq;
-      s1_fields.out_rq <= desc.out_rq;
-      s1_fields.is_last <= launch_last;
-    end
+    s1_fields.ltype <= desc.ltype;
+    s1_fields.gate_fmt <= desc.gate_fmt;
+    s1_fields.proj_fmt <= desc.proj_fmt;
+    s1_fields.fc_act <= desc.fc_act;
+    s1_fields.in_width <= desc.in_width;
+    s1_fields.rec_width <= rec_width;
+    s1_fields.out_width <= out_width;
+    s1_fields.cells <= desc.cells;
+    s1_fields.proj <= desc.proj;
+    s1_fields.gate_rows <= gate_rows;
+    s1_fields.k_x <= desc.k_x;
+    s1_fields.k_h <= desc.k_h;
+    s1_fields.k_p <= desc.k_p;
+    s1_fields.gate_wptr <= desc.gate_wptr[AXI_ADDR_W-1:0];
+    s1_fields.gate_bptr <= desc.gate_bptr[AXI_ADDR_W-1:0];
+    s1_fields.proj_wptr <= desc.proj_wptr[AXI_ADDR_W-1:0];
+    s1_fields.proj_bptr <= desc.proj_bptr[AXI_ADDR_W-1:0];
+    s1_fields.gate_rq <= desc.gate_rq;
+    s1_fields.proj_rq <= desc.proj_rq;
+    s1_fields.out_rq <= desc.out_rq;
+    s1_fields.is_last <= launch_last;
   end
 
   // Stage 2: first failing field and sums of widths
@@ -345,6 +339,13 @@ module bnp_fetch_layer
     end
   end
 
+  // Descriptor fields to the table. The write enable settles late in the cycle, so the
+  // scheduler's read is refused in every cycle with a layer in this stage.
+  assign fields_write_busy  = s1_valid;
+  assign fields_write_valid = s1_valid && status == ST_OK && !ctx_failed[s1_tag.ctx];
+  assign fields_write_addr  = {ctx_jslot[s1_tag.ctx], s1_tag.layer};
+  assign fields_write_data  = s1_fields;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -378,10 +379,6 @@ module bnp_fetch_layer
     s2_cell_recs <= s1_cell_recs;
   end
 
-  // Descriptor fields to the table
-  assign fields_write_valid = s2_valid && s2_write;
-  assign fields_write_addr  = {ctx_jslot[s2_tag.ctx], s2_tag.layer};
-  assign fields_write_data  = s1_fields;
 
   // Stage 3: products and running sums
   always_ff @(posedge clk) begin

@@ -1,7 +1,7 @@
 // Descriptor table: one decoded layer entry per job slot and layer, kept in two
 // one-port RAMs that are read together. The descriptor fields of a layer are written
-// a cycle after its checks and the sums at the end of the layer pipeline. Writes win
-// the port, and the scheduler's read waits for a cycle without one.
+// after its checks and the sums at the end of the layer pipeline. Writes win the port,
+// and the scheduler's read waits for a cycle in which neither RAM can be written.
 module bnp_fetch_table
   import bnp_pkg::*;
   import bnp_fetch_pkg::*;
@@ -9,6 +9,7 @@ module bnp_fetch_table
     input logic clk,
     input logic rst_n,
 
+    input logic fields_write_busy,
     input logic fields_write_valid,
     input logic [TABLE_ADDR_W-1:0] fields_write_addr,
     input layer_fields_t fields_write_data,
@@ -19,14 +20,15 @@ module bnp_fetch_table
 
     bnp_desc_if.owner desc
 );
-  // The proof size has 8 entries. We pad the RAMs up to the smallest macro depth, so
-  // that the table is a macro at every size rather than 6,736 bits of flops.
+  // The RAMs are padded up to the smallest macro depth, so that the table is a macro
+  // at the proof size as well, rather than flops.
   localparam int MACRO_MIN_DEPTH = 64;
   localparam int RAM_DEPTH = (TABLE_DEPTH < MACRO_MIN_DEPTH) ? MACRO_MIN_DEPTH : TABLE_DEPTH;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int FIELDS_W = $bits(layer_fields_t);
   localparam int SUMS_W = $bits(layer_sums_t);
 
+  logic read_enable;
   logic [TABLE_ADDR_W-1:0] read_addr;
   logic [TABLE_ADDR_W-1:0] fields_addr;
   logic [TABLE_ADDR_W-1:0] sums_addr;
@@ -35,9 +37,10 @@ module bnp_fetch_table
   layer_fields_t fields;
   layer_sums_t sums;
 
-  assign desc.rd_ready = !fields_write_valid && !sums_write_valid;
+  assign desc.rd_ready = !fields_write_busy && !sums_write_valid;
+  assign read_enable = desc.rd_valid && desc.rd_ready;
   assign read_addr = {desc.rd_slot, desc.rd_layer};
-  assign fields_addr = fields_write_valid ? fields_write_addr : read_addr;
+  assign fields_addr = fields_write_busy ? fields_write_addr : read_addr;
   assign sums_addr = sums_write_valid ? sums_write_addr : read_addr;
 
   bnp_ram_1p #(
@@ -45,7 +48,7 @@ module bnp_fetch_table
       .DEPTH(RAM_DEPTH)
   ) u_fields (
       .clk  (clk),
-      .en   (fields_write_valid || desc.rd_valid),
+      .en   (fields_write_valid || read_enable),
       .we   (fields_write_valid),
       .addr (RAM_ADDR_W'(fields_addr)),
       .wdata(fields_write_data),
@@ -57,7 +60,7 @@ module bnp_fetch_table
       .DEPTH(RAM_DEPTH)
   ) u_sums (
       .clk  (clk),
-      .en   (sums_write_valid || desc.rd_valid),
+      .en   (sums_write_valid || read_enable),
       .we   (sums_write_valid),
       .addr (RAM_ADDR_W'(sums_addr)),
       .wdata(sums_write_data),
@@ -68,7 +71,7 @@ module bnp_fetch_table
     if (!rst_n) begin
       desc.rd_data_valid <= 1'b0;
     end else begin
-      desc.rd_data_valid <= desc.rd_valid && desc.rd_ready;
+      desc.rd_data_valid <= read_enable;
     end
   end
 

@@ -94,6 +94,7 @@ module bnp_job_fetch
   logic launch_last;
   dma_err_e launch_err;
   layer_desc_t launch_desc;
+  logic fields_write_busy;
   logic fields_write_valid;
   logic [TABLE_ADDR_W-1:0] fields_write_addr;
   layer_fields_t fields_write_data;
@@ -290,6 +291,7 @@ module bnp_job_fetch
       .launch_err        (launch_err),
       .launch_desc       (launch_desc),
       .ctx_jslot         (ctx_jslot),
+      .fields_write_busy (fields_write_busy),
       .fields_write_valid(fields_write_valid),
       .fields_write_addr (fields_write_addr),
       .fields_write_data (fields_write_data),
@@ -303,6 +305,7 @@ module bnp_job_fetch
   bnp_fetch_table u_table (
       .clk               (clk),
       .rst_n             (rst_n),
+      .fields_write_busy (fields_write_busy),
       .fields_write_valid(fields_write_valid),
       .fields_write_addr (fields_write_addr),
       .fields_write_data (fields_write_data),

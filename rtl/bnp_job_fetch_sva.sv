@@ -42,8 +42,7 @@ module bnp_job_fetch_sva
     input logic rd_ready,
     input logic rd_data_valid,
     input logic fields_write_valid,
-    input logic sums_write_valid,
-    input logic launch_valid
+    input logic sums_write_valid
 );
   logic [CTX_W:0] route_count;
   logic [TENANTS-1:0] takeable;
@@ -99,11 +98,6 @@ module bnp_job_fetch_sva
   a_table_read_data :
   assert property (rd_data_valid == $past(rd_valid && rd_ready));
 
-  // Layer pipeline
-  // The first stage holds a layer's fields for two cycles, which the beat pairing allows
-  a_launch_spacing :
-  assert property (launch_valid |=> !launch_valid);
-
   // Reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !take_valid && !req_valid && !start_valid &&
@@ -145,8 +139,7 @@ bind bnp_job_fetch bnp_job_fetch_sva u_job_fetch_sva (
     .rd_ready          (desc.rd_ready),
     .rd_data_valid     (desc.rd_data_valid),
     .fields_write_valid(fields_write_valid),
-    .sums_write_valid  (sums_write_valid),
-    .launch_valid      (launch_valid)
+    .sums_write_valid  (sums_write_valid)
 );
 
 `endif
