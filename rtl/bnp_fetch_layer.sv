@@ -1,8 +1,8 @@
 // Layer descriptor pipeline. Each layer is checked in validation order, and the
-// decoded descriptor fields of a layer that passes are written to the descriptor table
-// from the first stage. Its region bases, charge and step bytes are built up over the
-// next five stages and written last. Running sums over the layers of a job are kept per
-// context, and the first failure of a job is kept for its end.
+// decoded descriptor fields of a layer that passes go to the descriptor table in the
+// second stage, once its checks are decided. Its region bases, charge and step bytes
+// are built up over four more stages and written last. Running sums over the layers of
+// a job are kept per context, and the first failure of a job is kept for its end.
 module bnp_fetch_layer
   import bnp_pkg::*;
   import bnp_fetch_pkg::*;
