@@ -11,9 +11,20 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/top/*/))))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab clean $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
+.PHONY: all lint test elab clean ci $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
 
 all: lint test elab
+
+# CI: lint and elaboration side by side, then the make test suite once with coverage, one
+# test per core (each test passes or fails exactly as in make test, and the coverage
+# report follows), then the proofs. Every step runs, and any failed step fails ci.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -j 2 lint elab || { echo "ci: lint or elab failed"; status=1; }; \
+	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} $(MAKE) --no-print-directory coverage || \
+	  { echo "ci: coverage failed"; status=1; }; \
+	$(MAKE) --no-print-directory formal-ci || { echo "ci: formal-ci failed"; status=1; }; \
+	exit $$status
 
 # Lint both builds with Verilator and slang
 lint:
@@ -116,12 +127,14 @@ REGRESS_JOBS ?= 2
 regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
 
-# Line and covergroup coverage of the make test suite, outside CI. Every test writes its own
-# data file under $(BUILD)/coverage, and dv/coverage/report merges and checks them.
+# The make test suite with line and covergroup coverage. Every test passes or fails as in
+# make test and writes its own data file under $(BUILD)/coverage, and dv/coverage/report
+# then merges and checks them.
 .PHONY: coverage
 coverage:
 	@COVERAGE=1 dv/run_tests $(BUILD)/coverage $(UNIT_CI:%=dv/unit/%) $(TOP_TESTS:%=dv/top/%); \
-	  status=$$?; dv/coverage/report $(BUILD)/coverage $(UNIT_CI) $(TOP_TESTS) && exit $$status
+	  status=$$?; dv/coverage/report $(BUILD)/coverage $(UNIT_CI) $(TOP_TESTS) || status=1; \
+	  exit $$status
 
 # Gate-level run of the pnr-size synthesized netlist in Icarus, every flop and macro starting
 # unknown; outside CI. GATE_NETLIST names another netlist. Without either, the flow's
@@ -146,10 +159,18 @@ gate:
 gate-rtl:
 	@dv/gate/run_gate rtl $(abspath $(BUILD)/gate_rtl)
 
-# Proofs of dv/formal, FORMAL_JOBS at a time, each within FORMAL_LIMIT seconds
+# Proofs of dv/formal, FORMAL_JOBS at a time, each within FORMAL_LIMIT seconds. A proof
+# listed as failing in dv/known_issues.txt gets FORMAL_KNOWN_LIMIT, which formal-ci cuts to
+# CI_FORMAL_KNOWN_LIMIT.
 FORMAL_JOBS ?= 2
 FORMAL_LIMIT ?= 1200
+FORMAL_KNOWN_LIMIT ?= $(FORMAL_LIMIT)
+CI_FORMAL_KNOWN_LIMIT ?= 300
 
-.PHONY: formal
+.PHONY: formal formal-ci
 formal:
-	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_LIMIT=$(FORMAL_LIMIT) dv/formal/run $(BUILD)
+	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_LIMIT=$(FORMAL_LIMIT) \
+	  FORMAL_KNOWN_LIMIT=$(FORMAL_KNOWN_LIMIT) dv/formal/run $(BUILD)
+
+formal-ci:
+	@$(MAKE) --no-print-directory formal FORMAL_KNOWN_LIMIT=$(CI_FORMAL_KNOWN_LIMIT)

@@ -54,13 +54,21 @@ and the review of the plan `doc/design_review.rst`. Software sees the block thro
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy,
-onnx and onnxruntime. `.ci/run` installs what is missing and then runs the test
-command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices
+and bitwuzla, Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs what is
+missing and then runs the test command:
 
 ```
-make lint test elab
+make ci
 ```
+
+`make ci` runs `make lint` and `make elab` side by side, then `make coverage` with one
+test per core, then `make formal-ci`, and fails if any of them fails. `make coverage`
+is the `make test` suite built once with coverage: every test passes or fails exactly as
+in `make test`, with the same known issues, and the coverage report follows, so CI runs
+the suite once and not twice. Note that CI therefore runs only the instrumented build,
+and a test whose result depends on Verilator's evaluation order could pass there and
+fail in `make test`, or the reverse.
 
 | target | what it runs |
 |---|---|
@@ -78,17 +86,40 @@ make lint test elab
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` (two sets of 30), each applied to a copy and run against its unit or top-level test; `MUTANTS="m36 m37"` picks rows; outside CI |
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
 | `make pnr` | each unit at the proof size through layout, one after another (`PNR_UNITS` picks them, `make pnr-<unit>` runs one), each followed by `syn/report --pnr`: setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed; outside CI |
-| `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size, closing with the count proved; outside CI |
-| `make coverage` | the `make test` suite with Verilator line and covergroup coverage, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or on an unhit bin; outside CI |
+| `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size within `FORMAL_LIMIT` (1,200 s), `FORMAL_JOBS` (2) at a time, closing with the count proved; a proof listed in `dv/known_issues.txt` as `formal-<run>` that does not close is reported as known and gets `FORMAL_KNOWN_LIMIT` (default `FORMAL_LIMIT`) |
+| `make formal-ci` | `make formal` with the listed proofs cut to 300 s (`CI_FORMAL_KNOWN_LIMIT`); in CI |
+| `make coverage` | the `make test` suite with Verilator line and covergroup coverage, closing with the same count, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or branches or on an unhit bin, unless the miss is listed in `dv/known_issues.txt`; in CI |
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
-CI has to finish within an hour on a two-core machine. `.ci/run` took 52 minutes with
-five jobs on eight cores shared with layout and proof runs (43 tests passed); a
-two-core machine has not been tried. The full-size unit tests, the three long
-top-level tests, the mutation run and the random regression therefore run under their
-own targets, as do the proofs, coverage, the gate-level run, synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because its
-dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
+CI has to finish within 90 minutes on a two-core machine, and is stopped at 120.
+`make ci` has not yet been timed as a whole on two cores. Its pieces were measured
+under `taskset -c 0,1` (or `2,3`) on the eight-core build machine while it was shared
+with a layout run and other builds, at a load of 15 to 19, so every figure below is
+pessimistic:
+
+| piece | wall time on two shared cores |
+|---|---|
+| `make lint` | 19 s |
+| `make elab` | 237 s |
+| `make coverage`, the pnr-size bench build alone (one C++ file of 77 MB at `-Os`) | over 47 minutes, with the full-size build beside it |
+| `make coverage`, whole suite | 73 minutes in an older run, before four of today's tests were added |
+| `dma_window` proof | 678 s |
+| `host_windows` proof and cover | 131 s and 44 s |
+
+`dv/run_tests` prints every test's wall and processor seconds in its closing lines, and
+those of the shared bench builds. With one test per core, both benches are built side by
+side at `-j 1`, which Verilator turns into one C++ file per bench. The full-size build
+took more than 3.4 GB of memory. The mutants do not fit in CI: a row costs its unit
+test's build and run, or a build of the bench cut down to one test, and its unmutated
+run beside it, which is tens of minutes on two cores, while the steps above already use
+most of the 90.
+
+The full-size unit tests, the three long top-level tests, the mutation run and the
+random regression run under their own targets, outside CI, as do the gate-level run,
+synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because
+its dependency board becomes one C++ function that gcc takes over ten minutes to
+optimize.
 
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
 bound checkers used in simulation. Test data comes from the compressor in
