@@ -93,25 +93,38 @@ fail in `make test`, or the reverse.
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
 CI has to finish within 90 minutes on a two-core machine, and is stopped at 120.
-`make ci` has not yet been timed as a whole on two cores. Its pieces were measured
-under `taskset -c 0,1` (or `2,3`) on the eight-core build machine while it was shared
-with a layout run and other builds, at a load of 15 to 19, so every figure below is
-pessimistic:
+`make ci` has not been timed as a whole on two cores yet. Its pieces were measured under
+`taskset` on two cores of the eight-core build machine while it was shared with a layout
+run and several simulation builds, at a load of 15 to 19 and with the memory full, so
+every figure below is pessimistic:
 
 | piece | wall time on two shared cores |
 |---|---|
 | `make lint` | 19 s |
 | `make elab` | 237 s |
-| `make coverage`, the pnr-size bench build alone (one C++ file of 77 MB at `-Os`) | over 47 minutes, with the full-size build beside it |
-| `make coverage`, whole suite | 73 minutes in an older run, before four of today's tests were added |
+| `make coverage`, bench builds | the pnr-size bench not finished after 51 minutes (30 minutes of processor time) with the full-size bench beside it, which the kernel ended for memory at 3.4 GB |
+| `make coverage`, whole suite | not timed; 73 minutes in an older run, before four of today's tests were added |
+| `make formal-ci`, one proof at a time | `row_count_wdec` 96 s, its cover 80 s, `row_count_mac` cover 21 s, `sched_board` 21 s, `row_count_mac` stopped at 300 s as listed, `sched_board` cover stopped at 1,200 s |
 
-`dv/run_tests` prints every test's wall and processor seconds in its closing lines, and
-those of the shared bench builds. With one test per core, both benches are built side by
-side at `-j 1`, which Verilator turns into one C++ file per bench. The full-size build
-took more than 3.4 GB of memory. The mutants do not fit in CI: a row costs its unit
-test's build and run, or a build of the bench cut down to one test, and its unmutated
-run beside it, which is tens of minutes on two cores, while the steps above already use
-most of the 90.
+So lint, elaboration and the suite alone take about 77 minutes, and the proofs need at
+least another 20 minutes on two cores (the `sched_board` cover alone ran for 20), which
+puts `make ci` past 90 minutes on this machine. Note
+that the `sched_board` cover, which closes within `FORMAL_LIMIT` on a quieter machine,
+ran out of it here.
+
+With one test per core, both benches are built side by side at `-j 1`, and Verilator
+then writes each as one C++ file (77 MB for the pnr-size bench). `dv/run_tests` prints
+every test's wall and processor seconds in its closing lines, and those of the shared
+bench builds, so the next whole run gives the order and cost of each test. Unit tests
+are built at gcc `-O1` in place of Verilator's `-Os`: the DMA unit test with coverage
+then took 80 s to build and run on two cores, against 111 s at `-Os` and 104 s at
+`-O0`, whose simulation is eight times slower. The benches are still built at `-Os`,
+because neither level finished building here.
+
+The mutants are not in CI, because `make ci` already needs more than the 90 minutes. A
+row on a unit test costs two builds of that test (the unmutated run and the mutant),
+about 3 minutes on two cores for the DMA unit test, and a row on a top-level test a
+build of the bench cut down to that test.
 
 The full-size unit tests, the three long top-level tests, the mutation run and the
 random regression run under their own targets, outside CI, as do the gate-level run,
