@@ -121,9 +121,10 @@ then took 80 s to build and run on two cores, against 111 s at `-Os` and 104 s a
 `-O0`, whose simulation is eight times slower. The benches are still built at `-Os`,
 because neither level finished building here.
 
-The mutants are not in CI, because `make ci` already needs more than the 90 minutes. A
-row on a unit test costs two builds of that test (the unmutated run and the mutant),
-about 3 minutes on two cores for the DMA unit test, and a row on a top-level test a
+The mutants are not in CI, because `make ci` already needs more than the 90 minutes on
+this machine. Rows on small unit tests are cheap: `make mutants MUTANTS="m04 m05 m46 m48"`
+(the contain and step queue unit tests, each built once unmutated and once per row)
+took 103 s on two shared cores and killed all four. A row on a top-level test needs a
 build of the bench cut down to that test.
 
 The full-size unit tests, the three long top-level tests, the mutation run and the
