@@ -102,12 +102,12 @@ every figure below is pessimistic:
 |---|---|
 | `make lint` | 19 s |
 | `make elab` | 237 s |
-| `make coverage`, bench builds | the pnr-size bench not finished after 51 minutes (30 minutes of processor time) with the full-size bench beside it, which the kernel ended for memory at 3.4 GB |
+| `make coverage`, bench builds | the pnr-size bench not finished after 51 minutes (about 30 minutes of processor time) with the full-size bench beside it, which the kernel ended for memory at 3.4 GB |
 | `make coverage`, whole suite | not timed; 73 minutes in an older run, before four of today's tests were added |
 | `make formal-ci` without the DMA and host window proofs, one proof at a time | 36 minutes (19 minutes of processor time): `row_count_wdec` 96 s, its cover 80 s, `row_count_mac` cover 21 s, `sched_board` 21 s, `sched_wait` 198 s, its cover 226 s, `row_count_mac` stopped at 300 s as listed, `sched_board` cover stopped at 1,200 s |
 
 So lint, elaboration and the suite alone take about 77 minutes, and the proofs at two at
-a time need about another 20 minutes, bounded below by the `sched_board` cover, which
+a time would need about another 20 minutes, bounded below by the `sched_board` cover, which
 puts `make ci` past 90 minutes on this machine. Note that the `sched_board` cover, which
 has closed within `FORMAL_LIMIT` on a quieter machine, ran out of it here and failed.
 
