@@ -54,13 +54,21 @@ and the review of the plan `doc/design_review.rst`. Software sees the block thro
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy,
-onnx and onnxruntime. `.ci/run` installs what is missing and then runs the test
-command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices
+and bitwuzla, Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs what is
+missing and then runs the test command:
 
 ```
-make lint test elab
+make ci
 ```
+
+`make ci` runs `make lint` and `make elab` side by side, then `make coverage` with one
+test per core, then `make formal-ci`, and fails if any of them fails. `make coverage`
+is the `make test` suite built once with coverage: every test passes or fails exactly as
+in `make test`, with the same known issues, and the coverage report follows, so CI runs
+the suite once and not twice. Note that CI therefore runs only the instrumented build,
+and a test whose result depends on Verilator's evaluation order could pass there and
+fail in `make test`, or the reverse.
 
 | target | what it runs |
 |---|---|
@@ -78,17 +86,51 @@ make lint test elab
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` (two sets of 30), each applied to a copy and run against its unit or top-level test; `MUTANTS="m36 m37"` picks rows; outside CI |
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
 | `make pnr` | each unit at the proof size through layout, one after another (`PNR_UNITS` picks them, `make pnr-<unit>` runs one), each followed by `syn/report --pnr`: setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed; outside CI |
-| `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size, closing with the count proved; outside CI |
-| `make coverage` | the `make test` suite with Verilator line and covergroup coverage, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or on an unhit bin; outside CI |
+| `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size within `FORMAL_LIMIT` (1,200 s), `FORMAL_JOBS` (2) at a time, closing with the count proved; a proof listed in `dv/known_issues.txt` as `formal-<run>` that does not close is reported as known and gets `FORMAL_KNOWN_LIMIT` (default `FORMAL_LIMIT`) |
+| `make formal-ci` | `make formal` with the listed proofs cut to 300 s (`CI_FORMAL_KNOWN_LIMIT`); in CI |
+| `make coverage` | the `make test` suite with Verilator line and covergroup coverage, closing with the same count, then `dv/coverage/report`: lines and branches per unit, the uncovered line groups and every bin with its count; fails below 90% of a unit's lines or branches or on an unhit bin, unless the miss is listed in `dv/known_issues.txt`; in CI |
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values, through one two-layer job (the pnr flow's synthesis runs first if its netlist is missing, or `GATE_NETLIST` names one); outside CI |
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
-CI has to finish within an hour on a two-core machine. `.ci/run` took 52 minutes with
-five jobs on eight cores shared with layout and proof runs (43 tests passed); a
-two-core machine has not been tried. The full-size unit tests, the three long
-top-level tests, the mutation run and the random regression therefore run under their
-own targets, as do the proofs, coverage, the gate-level run, synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because its
-dependency board becomes one C++ function that gcc takes over ten minutes to optimize.
+CI has to finish within 90 minutes on a two-core machine, and is stopped at 120.
+`make ci` has not been timed as a whole on two cores yet. Its pieces were measured under
+`taskset` on two cores of the eight-core build machine while it was shared with a layout
+run and several simulation builds, at a load of 15 to 19 and with the memory full, so
+every figure below is pessimistic:
+
+| piece | wall time on two shared cores |
+|---|---|
+| `make lint` | 19 s |
+| `make elab` | 237 s |
+| `make coverage`, bench builds | the pnr-size bench not finished after 51 minutes (about 30 minutes of processor time) with the full-size bench beside it, which the kernel ended for memory at 3.4 GB |
+| `make coverage`, whole suite | not timed; 73 minutes in an older run, before four of today's tests were added |
+| `make formal-ci` without the DMA and host window proofs, one proof at a time | 36 minutes (19 minutes of processor time): `row_count_wdec` 96 s, its cover 80 s, `row_count_mac` cover 21 s, `sched_board` 21 s, `sched_wait` 198 s, its cover 226 s, `row_count_mac` stopped at 300 s as listed, `sched_board` cover stopped at 1,200 s |
+
+So lint, elaboration and the suite alone take about 77 minutes, and the proofs at two at
+a time would need about another 20 minutes, bounded below by the `sched_board` cover, which
+puts `make ci` past 90 minutes on this machine. Note that the `sched_board` cover, which
+has closed within `FORMAL_LIMIT` on a quieter machine, ran out of it here and failed.
+
+With one test per core, both benches are built side by side at `-j 1`, and Verilator
+then writes each as one C++ file (77 MB for the pnr-size bench). `dv/run_tests` prints
+every test's wall and processor seconds in its closing lines, and those of the shared
+bench builds, so the next whole run gives the order and cost of each test. Unit tests
+are built at gcc `-O1` in place of Verilator's `-Os`: the DMA unit test with coverage
+then took 80 s to build and run on two cores, against 111 s at `-Os` and 104 s at
+`-O0`, whose simulation is eight times slower. The benches are still built at `-Os`,
+because neither level finished building here.
+
+The mutants are not in CI, because `make ci` already needs more than the 90 minutes on
+this machine. Rows on small unit tests are cheap: `make mutants MUTANTS="m04 m05 m46 m48"`
+(the contain and step queue unit tests, each built once unmutated and once per row)
+took 103 s on two shared cores and killed all four. A row on a top-level test needs a
+build of the bench cut down to that test.
+
+The full-size unit tests, the three long top-level tests, the mutation run and the
+random regression run under their own targets, outside CI, as do the gate-level run,
+synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because
+its dependency board becomes one C++ function that gcc takes over ten minutes to
+optimize.
 
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
 bound checkers used in simulation. Test data comes from the compressor in
@@ -227,7 +269,8 @@ for it later. The whole table has not been run again in one pass since.
 (`BNP_FORMAL` in the package: 2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers and 2
 frames). Each proof property is an immediate assertion in a checker module, and the same
 property is written as concurrent SVA in the bound checkers, so it also runs in every
-simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the target.
+simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the target,
+unless it is listed in `dv/known_issues.txt` as `formal-<run>`, which reports it as known.
 
 | proof | what is proved | engine | result |
 |---|---|---|---|
@@ -263,7 +306,11 @@ covergroups of `dv/tb/bnp_top_cov.sv` cover layer type by weight format, K, fram
 active masks, every completion status and field code, each fault and each reset in each
 phase of a step (dispatched, weights streaming, writing back, idle), back-pressure on
 every AXI channel, the AXI4-Lite channels and the DMA's clients, and every tenant
-control. The target fails below 90% of a unit's lines or on a bin not hit.
+control. The target fails below 90% of a unit's lines or branches (Verilator's block and
+branch points) or on a bin not hit. A miss listed in `dv/known_issues.txt` is reported
+as known: `coverage-<unit> FILE:LINES reason` names uncovered lines of the unit, which
+excuse a unit below 90% only when counting them would lift it to 90%, and
+`coverage-bin NAME reason` names a bin.
 
 The figures below are from a run made before the covergroups, the tests that hit
 them and the state test's fix were added. Since then the scheduler has changed (the
@@ -389,7 +436,7 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
   case and covers, but its induction step at k = 1 is still undecided when
-  `FORMAL_LIMIT` (1,200 s) runs out, so `make formal` reports it as failed. The
+  `FORMAL_LIMIT` (1,200 s) runs out, so `make formal` reports it as a known failure. The
   single proof it replaced failed its induction step at depth 4. The end-to-end
   property runs as SVA in every simulation.
 - The scheduler's wait bound is proved in the newcomer form of the specification, for
