@@ -43,11 +43,16 @@ module bnp_act
   localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
 
   typedef struct packed {
+    logic [SHIFT_W-1:0] shift;
+    logic [MULT_W-1:0] mult;
+  } pair_t;
+
+  typedef struct packed {
     layer_type_e ltype;
     fc_act_e fc_act;
-    requant_t [7:0] gate_rq;
-    requant_t proj_rq;
-    requant_t out_rq;
+    pair_t [7:0] gate_rq;
+    pair_t proj_rq;
+    pair_t out_rq;
   } act_params_t;
 
   typedef enum logic [1:0] {
@@ -66,8 +71,6 @@ module bnp_act
     logic gru_n;
     logic tanh_sel;
     out_kind_e out_kind;
-    logic [MULT_W-1:0] out_mult;
-    logic [SHIFT_W-1:0] out_shift;
   } item_t;
 
   logic enable_q;
@@ -83,11 +86,16 @@ module bnp_act
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
-  assign cmd_params.ltype   = step.cmd.ltype;
-  assign cmd_params.fc_act  = step.cmd.fc_act;
-  assign cmd_params.gate_rq = step.cmd.gate_rq;
-  assign cmd_params.proj_rq = step.cmd.proj_rq;
-  assign cmd_params.out_rq  = step.cmd.out_rq;
+  // The queue keeps the requantization pairs without their reserved bits
+  always_comb begin
+    cmd_params.ltype = step.cmd.ltype;
+    cmd_params.fc_act = step.cmd.fc_act;
+    for (int pair = 0; pair < 8; pair++) begin
+      cmd_params.gate_rq[pair] = {step.cmd.gate_rq[pair].shift, step.cmd.gate_rq[pair].mult};
+    end
+    cmd_params.proj_rq = {step.cmd.proj_rq.shift, step.cmd.proj_rq.mult};
+    cmd_params.out_rq = {step.cmd.out_rq.shift, step.cmd.out_rq.mult};
+  end
 
   // Queue state the unit does not need is left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -129,7 +137,10 @@ module bnp_act
   logic match_first;
   logic match_second;
   logic row_live;
+  // The output pair is read from the queue later, by tag
+  /* verilator lint_off UNUSEDSIGNAL */
   act_params_t row_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign match_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == row.meta.tag;
   assign match_second = queue_valid[1] && !queue_drop[1] && queue_tag[1] == row.meta.tag;
@@ -148,8 +159,6 @@ module bnp_act
     row_item = '0;
     row_item.meta = row.meta;
     row_item.ends_step = row.meta.last && (row_cmd.ltype != LT_PLSTM || row.meta.kind == RK_PROJ);
-    row_item.out_mult = MULT_W'(1);
-    row_item.out_shift = '0;
     x_mult = row_cmd.proj_rq.mult;
     x_shift = row_cmd.proj_rq.shift;
     h_mult = '0;
@@ -179,10 +188,8 @@ module bnp_act
           FA_NONE: row_item.out_kind = OUT_LINEAR;
           FA_RELU: row_item.out_kind = OUT_RELU;
           default: begin
-            row_item.out_kind  = OUT_SCALED;
-            row_item.tanh_sel  = row_cmd.fc_act == FA_TANH;
-            row_item.out_mult  = row_cmd.out_rq.mult;
-            row_item.out_shift = row_cmd.out_rq.shift;
+            row_item.out_kind = OUT_SCALED;
+            row_item.tanh_sel = row_cmd.fc_act == FA_TANH;
           end
         endcase
       end
@@ -230,7 +237,8 @@ module bnp_act
     end
   end
 
-  // Item pipeline
+  // Item pipeline. Only the valid bits are reset, so the rest of an item is a plain
+  // enabled register.
   always_comb begin
     item_next = item_q;
     if (enable_q) begin
@@ -249,10 +257,37 @@ module bnp_act
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      item_q <= '0;
-    end else begin
-      item_q <= item_next;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (!rst_n) begin
+        item_q[stage].valid <= 1'b0;
+      end else begin
+        item_q[stage].valid <= item_next[stage].valid;
+      end
+    end
+    if (enable_q) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        item_q[stage][$bits(item_t)-2:0] <= item_next[stage][$bits(item_t)-2:0];
+      end
+    end
+  end
+
+  // Output requantization pair, looked up by tag a stage ahead. The step of a valid
+  // item is still in the queue, because it finishes only after its last chunk leaves.
+  logic out_first;
+  logic [MULT_W-1:0] out_mult_q;
+  logic [SHIFT_W-1:0] out_shift_q;
+
+  assign out_first = queue_valid[0] && queue_tag[0] == item_q[ST_ACT-1].meta.tag;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      if (item_q[ST_ACT-1].out_kind == OUT_SCALED) begin
+        out_mult_q  <= out_first ? queue_params[0].out_rq.mult : queue_params[1].out_rq.mult;
+        out_shift_q <= out_first ? queue_params[0].out_rq.shift : queue_params[1].out_rq.shift;
+      end else begin
+        out_mult_q  <= MULT_W'(1);
+        out_shift_q <= '0;
+      end
     end
   end
 
@@ -304,9 +339,7 @@ module bnp_act
     logic signed [W8_W-1:0] linear;
     logic signed [W8_W-1:0] linear_delay[ST_CLAMP+1:ST_ACT];
     logic signed [ACT_OUT_W-1:0] activated;
-    logic signed [ACC_W-1:0] scale_in;
-    logic [MULT_W-1:0] scale_mult;
-    logic [SHIFT_W-1:0] scale_shift;
+    logic signed [ACT_OUT_W-1:0] scale_in;
     logic signed [MID_W-1:0] scaled;
     logic [ACT_CHUNKS-1:0][ACT_OUT_W-1:0] r_value;
     logic [ACT_OUT_W-1:0] lane_out;
@@ -446,16 +479,16 @@ module bnp_act
     // Output requantization of FC rows; the others pass through as 1.0
     assign scale_in = (item_q[ST_ACT].out_kind == OUT_LINEAR ||
                        item_q[ST_ACT].out_kind == OUT_RELU) ?
-        ACC_W'(linear_delay[ST_ACT]) : ACC_W'(activated);
-    assign scale_mult = item_q[ST_ACT].out_mult;
-    assign scale_shift = item_q[ST_ACT].out_shift;
+        ACT_OUT_W'(linear_delay[ST_ACT]) : activated;
 
-    bnp_act_rq u_rq_out (
+    bnp_act_rq #(
+        .VALUE_W(ACT_OUT_W)
+    ) u_rq_out (
         .clk(clk),
         .enable(enable_q),
         .value(scale_in),
-        .mult(scale_mult),
-        .shift(scale_shift),
+        .mult(out_mult_q),
+        .shift(out_shift_q),
         .result(scaled)
     );
 
