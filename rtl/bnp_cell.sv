@@ -43,7 +43,8 @@ module bnp_cell
 
   typedef struct packed {
     layer_type_e ltype;
-    requant_t out_rq;
+    logic [SHIFT_W-1:0] out_shift;
+    logic [MULT_W-1:0] out_mult;
   } cell_params_t;
 
   typedef enum logic [1:0] {
@@ -59,8 +60,6 @@ module bnp_cell
     logic [ROW_W-1:0] col;
     logic [CHUNK_W-1:0] chunk;
     logic from_hq;
-    logic [MULT_W-1:0] out_mult;
-    logic [SHIFT_W-1:0] out_shift;
     logic wr_h;
     logic wr_out;
     logic wr_c;
@@ -105,8 +104,9 @@ module bnp_cell
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
-  assign cmd_params.ltype  = step.cmd.ltype;
-  assign cmd_params.out_rq = step.cmd.out_rq;
+  assign cmd_params.ltype = step.cmd.ltype;
+  assign cmd_params.out_shift = step.cmd.out_rq.shift;
+  assign cmd_params.out_mult = step.cmd.out_rq.mult;
 
   // Queue state the unit does not need is left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -208,12 +208,12 @@ module bnp_cell
 
   logic gate_live;
   logic cstate_live;
-  cell_params_t gate_cmd;
+  layer_type_e gate_ltype;
 
   assign gate_live = tag_live(gate_tag) && !(step.kill_valid && step.kill_tag == gate_tag);
   assign cstate_live = tag_live(cstate_tag) && !(step.kill_valid && step.kill_tag == cstate_tag);
-  assign gate_cmd = (queue_valid[0] && !queue_drop[0] && queue_tag[0] == gate_tag) ?
-      queue_params[0] : queue_params[1];
+  assign gate_ltype = (queue_valid[0] && !queue_drop[0] && queue_tag[0] == gate_tag) ?
+      queue_params[0].ltype : queue_params[1].ltype;
 
   // Intake
   intake_e intake;
@@ -222,8 +222,8 @@ module bnp_cell
   logic is_gru;
   logic is_plstm;
 
-  assign is_gru   = gate_cmd.ltype == LT_GRU;
-  assign is_plstm = gate_cmd.ltype == LT_PLSTM;
+  assign is_gru   = gate_ltype == LT_GRU;
+  assign is_plstm = gate_ltype == LT_PLSTM;
 
   always_comb begin
     if (!gate_live) begin
@@ -276,12 +276,8 @@ module bnp_cell
     take_item.tag = gate_tag;
     take_item.col = gate_head.meta.index;
     take_item.chunk = gate_head.chunk;
-    take_item.out_mult = gate_cmd.out_rq.mult;
-    take_item.out_shift = gate_cmd.out_rq.shift;
     take_item.last = gate_head.meta.last;
     if (intake == IN_LINEAR) begin
-      take_item.out_mult = MULT_W'(1);
-      take_item.out_shift = '0;
       take_item.wr_out = 1'b1;
       take_item.wr_h = gate_head.meta.kind == RK_PROJ;
     end else if (is_plstm) begin
@@ -311,11 +307,39 @@ module bnp_cell
     end
   end
 
+  // Only the valid bits are reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      item_q <= '0;
-    end else begin
-      item_q <= item_next;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (!rst_n) begin
+        item_q[stage].valid <= 1'b0;
+      end else begin
+        item_q[stage].valid <= item_next[stage].valid;
+      end
+    end
+    if (enable_q) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        item_q[stage][$bits(item_t)-2:0] <= item_next[stage][$bits(item_t)-2:0];
+      end
+    end
+  end
+
+  // Output requantization pair, looked up by tag a stage ahead. Linear rows are the
+  // only ones that write no cell record, and they pass as 1.0.
+  logic out_first;
+  logic [MULT_W-1:0] out_mult_q;
+  logic [SHIFT_W-1:0] out_shift_q;
+
+  assign out_first = queue_valid[0] && queue_tag[0] == item_q[ST_HQ-1].tag;
+
+  always_ff @(posedge clk) begin
+    if (enable_q) begin
+      if (item_q[ST_HQ-1].wr_c) begin
+        out_mult_q  <= out_first ? queue_params[0].out_mult : queue_params[1].out_mult;
+        out_shift_q <= out_first ? queue_params[0].out_shift : queue_params[1].out_shift;
+      end else begin
+        out_mult_q  <= MULT_W'(1);
+        out_shift_q <= '0;
+      end
     end
   end
 
@@ -335,6 +359,10 @@ module bnp_cell
   logic column_send;
   logic mwr_valid_q;
   logic mwr_sel_q;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ACT_LANES-1:0] hq_fits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lanes
   for (genvar lane = 0; lane < ACT_LANES; lane++) begin : g_lane
@@ -355,7 +383,7 @@ module bnp_cell
     logic signed [ACT_OUT_W-1:0] tanh_out;
     logic signed [PROD_W-1:0] hm_11;
     logic signed [HQ_W-1:0] hq_12;
-    logic signed [ACC_W-1:0] scale_in;
+    logic signed [ACT_OUT_W-1:0] scale_in;
     logic signed [MID_W-1:0] scaled;
     logic signed [SUM_W-1:0] sum;
     logic signed [Q_W-1:0] quotient;
@@ -459,15 +487,19 @@ module bnp_cell
       end
     end
 
-    // h = sat8(rq(hq or c, M_out, S_out))
-    assign scale_in = item_q[ST_HQ].from_hq ? ACC_W'(hq_12) : ACC_W'(cell_delay[ST_HQ]);
+    // h = sat8(rq(hq or c, M_out, S_out)). The o gate is a sigmoid output below 1.0,
+    // so hq lies within +-1.0 and its upper bits are copies of the sign.
+    assign hq_fits[lane] = hq_12[HQ_W-1:ACT_OUT_W-1] == '0 || &hq_12[HQ_W-1:ACT_OUT_W-1];
+    assign scale_in = item_q[ST_HQ].from_hq ? ACT_OUT_W'(hq_12) : cell_delay[ST_HQ];
 
-    bnp_act_rq u_rq_out (
+    bnp_act_rq #(
+        .VALUE_W(ACT_OUT_W)
+    ) u_rq_out (
         .clk(clk),
         .enable(enable_q),
         .value(scale_in),
-        .mult(item_q[ST_HQ].out_mult),
-        .shift(item_q[ST_HQ].out_shift),
+        .mult(out_mult_q),
+        .shift(out_shift_q),
         .result(scaled)
     );
 

@@ -38,6 +38,8 @@ module bnp_cell_sva
     input logic                           final_take,
     input logic                           enable,
     input logic                           column_write,
+    input logic                           hq_used,
+    input logic [ACT_LANES-1:0]           hq_fits,
     input logic                           write_full
 );
 
@@ -149,6 +151,10 @@ module bnp_cell_sva
   a_mwr_after_last :
   assert property (mwr_valid |-> !mwr_closed[mwr_tag]);
 
+  // The output requantization takes hq at 16 bits
+  a_hq_fits :
+  assert property (hq_used |-> &hq_fits);
+
 endmodule
 
 bind bnp_cell bnp_cell_sva u_cell_sva (
@@ -188,5 +194,7 @@ bind bnp_cell bnp_cell_sva u_cell_sva (
     .final_take(take && intake == IN_FINAL),
     .enable(enable_q),
     .column_write(column_write),
-    .write_full(column_q[write_sel_q].full)
+    .write_full(column_q[write_sel_q].full),
+    .hq_used(enable_q && item_q[ST_HQ].valid && item_q[ST_HQ].from_hq),
+    .hq_fits(hq_fits)
 );
