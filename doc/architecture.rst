@@ -176,6 +176,18 @@ to the last chunk, which is their 576 array cycles plus the unit's 25-cycle dept
 for a row (``make test-act_gru_rate``). The scaling by r (Q14, at most 1.0) has its own two-stage multiplier
 with a fixed rounding point and needs no saturation.
 
+Each stream lane of the unit is a module of its own (``bnp_act_lane``) with plain
+ports, so a lane can be laid out as a block when the whole unit is too large for one.
+The lane holds both input requantizations, the side path, the scaling, the add,
+the activation and the output requantization. The unit keeps the row lookup, the
+issue registers, one item pipeline of control fields that feeds each lane stage as
+the chunk reaches it, and the output buffer. The input requantizations multiply
+32-bit sums and split each product into two 16 x 16 partial products, while the
+output requantization sees only the 16-bit activated value and needs a single
+multiplier. Its pair (M_out, S_out) is read from the command queue by tag one stage
+ahead, instead of travelling with every chunk, and only the valid bits of the item
+pipeline are reset.
+
 The cell update keeps i, f and g (or r and z) of the current cell, takes c_t-1 (or
 GRU h_t-1) from the state manager chunk by chunk, computes the new state and h, and
 assembles one whole column. Gate chunks and previous values each enter through a
@@ -183,6 +195,11 @@ two-entry buffer whose ready is a register, so neither ready depends on the cell
 own logic in the same cycle. A column goes to the state manager (h, output and cell
 record as the layer needs), or for a projected LSTM's m_t into the claimed operand
 half. The m_t half has no write mask, so the cell update writes whole columns only.
+Its output requantization takes a 16-bit input. For a GRU or a linear row that is
+the cell value, and for an LSTM it is hq, which lies within ±1.0 because o is a
+sigmoid output (the bound checker asserts that hq fits). As in the activation unit,
+the output pair is read from the command queue by tag a stage ahead, and only the
+valid bits of the item pipeline are reset.
 
 The state manager prefetches cell records in cell order through the state-read
 client, zeroes the streams in the zero mask, and hands them over one chunk at a

@@ -9,6 +9,7 @@
 // same cell reaches its scaling stage.
 module bnp_act
   import bnp_pkg::*;
+  import bnp_act_pkg::*;
 (
     input logic              clk,
     input logic              rst_n,
@@ -17,34 +18,13 @@ module bnp_act
           bnp_gate_if.source gate
 );
 
-  localparam int RQ_LATENCY = 5;
-  localparam int FN_LATENCY = 5;
-  localparam int SCALE_LATENCY = 2;
-  // The side path leaves an r chunk's sigmoid at ST_R_OUT, and an n chunk reads it
-  // at ST_SCALE. The z row lies between the two, so an n chunk issues at least
-  // 2 * ACT_CHUNKS cycles after the r chunk of its cell, and ST_SCALE is placed so
-  // that this is always enough. n rows never wait.
-  localparam int ST_PARTS = RQ_LATENCY;
-  localparam int ST_R_OUT = ST_PARTS + 2 + FN_LATENCY;
-  localparam int R_SPACING = 2 * ACT_CHUNKS;
-  localparam int ST_SCALE = (ST_R_OUT - R_SPACING + 1 > ST_PARTS) ?
-      ST_R_OUT - R_SPACING + 1 : ST_PARTS;
-  localparam int ST_GATED = ST_SCALE + SCALE_LATENCY;
-  localparam int ST_SUM = ST_GATED + 1;
-  localparam int ST_CLAMP = ST_SUM + 1;
-  localparam int ST_ACT = ST_CLAMP + FN_LATENCY;
-  localparam int ST_SCALED = ST_ACT + RQ_LATENCY;
-  localparam int ST_OUT = ST_SCALED + 1;
-  localparam int STAGES = ST_OUT + 1;
+  localparam int STAGES = ACT_STAGES;
   localparam int FIFO_DEPTH = 2;
-  localparam int SUM_W = MID_W + 1;
   localparam logic [CHUNK_W-1:0] LAST_CHUNK = CHUNK_W'(ACT_CHUNKS - 1);
-  localparam logic signed [ACT_IN_W-1:0] ACT_MAX = (1 <<< (ACT_IN_W - 1)) - 1;
-  localparam logic signed [W8_W-1:0] INT8_MAX = (1 <<< (W8_W - 1)) - 1;
 
   typedef struct packed {
     logic [SHIFT_W-1:0] shift;
-    logic [MULT_W-1:0] mult;
+    logic [MULT_W-1:0]  mult;
   } pair_t;
 
   typedef struct packed {
@@ -88,13 +68,13 @@ module bnp_act
 
   // The queue keeps the requantization pairs without their reserved bits
   always_comb begin
-    cmd_params.ltype = step.cmd.ltype;
+    cmd_params.ltype  = step.cmd.ltype;
     cmd_params.fc_act = step.cmd.fc_act;
     for (int pair = 0; pair < 8; pair++) begin
       cmd_params.gate_rq[pair] = {step.cmd.gate_rq[pair].shift, step.cmd.gate_rq[pair].mult};
     end
     cmd_params.proj_rq = {step.cmd.proj_rq.shift, step.cmd.proj_rq.mult};
-    cmd_params.out_rq = {step.cmd.out_rq.shift, step.cmd.out_rq.mult};
+    cmd_params.out_rq  = {step.cmd.out_rq.shift, step.cmd.out_rq.mult};
   end
 
   // Queue state the unit does not need is left open
@@ -277,7 +257,7 @@ module bnp_act
   logic [MULT_W-1:0] out_mult_q;
   logic [SHIFT_W-1:0] out_shift_q;
 
-  assign out_first = queue_valid[0] && queue_tag[0] == item_q[ST_ACT-1].meta.tag;
+  assign out_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == item_q[ST_ACT-1].meta.tag;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
@@ -325,188 +305,27 @@ module bnp_act
 
   // Lanes
   for (genvar lane = 0; lane < ACT_LANES; lane++) begin : g_lane
-    logic signed [MID_W-1:0] qx;
-    logic signed [MID_W-1:0] qh;
-    logic signed [MID_W-1:0] qh_gated;
-    logic signed [MID_W-1:0] qx_delay[ST_PARTS+1:ST_GATED];
-    logic signed [MID_W-1:0] qh_scale_in;
-    logic signed [ACT_OUT_W-1:0] gate_scale;
-    logic signed [SUM_W-1:0] r_sum;
-    logic signed [ACT_IN_W-1:0] r_in;
-    logic signed [ACT_OUT_W-1:0] r_activated;
-    logic signed [SUM_W-1:0] pre_sum;
-    logic signed [ACT_IN_W-1:0] act_in;
-    logic signed [W8_W-1:0] linear;
-    logic signed [W8_W-1:0] linear_delay[ST_CLAMP+1:ST_ACT];
-    logic signed [ACT_OUT_W-1:0] activated;
-    logic signed [ACT_OUT_W-1:0] scale_in;
-    logic signed [MID_W-1:0] scaled;
-    logic [ACT_CHUNKS-1:0][ACT_OUT_W-1:0] r_value;
-    logic [ACT_OUT_W-1:0] lane_out;
-
-    // Input and recurrent parts
-    bnp_act_rq u_rq_x (
+    bnp_act_lane u_lane (
         .clk(clk),
         .enable(enable_q),
-        .value(sx_0[lane]),
-        .mult(x_mult_0),
-        .shift(x_shift_0),
-        .result(qx)
-    );
-
-    bnp_act_rq u_rq_h (
-        .clk(clk),
-        .enable(enable_q),
-        .value(sh_0[lane]),
-        .mult(h_mult_0),
-        .shift(h_shift_0),
-        .result(qh)
-    );
-
-    // Side path of r rows: add, saturate and sigmoid without the scaling
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        r_sum <= SUM_W'(qx) + SUM_W'(qh);
-        if (r_sum > SUM_W'(ACT_MAX)) begin
-          r_in <= ACT_MAX;
-        end else if (r_sum < -SUM_W'(ACT_MAX)) begin
-          r_in <= -ACT_MAX;
-        end else begin
-          r_in <= ACT_IN_W'(r_sum);
-        end
-      end
-    end
-
-    bnp_act_fn u_fn_r (
-        .clk(clk),
-        .enable(enable_q),
-        .tanh_sel(1'b0),
-        .a(r_in),
-        .y(r_activated)
-    );
-
-    always_ff @(posedge clk) begin
-      if (enable_q && item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r) begin
-        r_value[item_q[ST_R_OUT].chunk] <= r_activated;
-      end
-    end
-
-    // GRU n scales its recurrent part by r; every other row passes through as 1.0
-    if (ST_SCALE > ST_PARTS) begin : g_qh_delay
-      logic signed [MID_W-1:0] qh_delay[ST_PARTS+1:ST_SCALE];
-
-      always_ff @(posedge clk) begin
-        if (enable_q) begin
-          qh_delay[ST_PARTS+1] <= qh;
-          for (int stage = ST_PARTS + 2; stage <= ST_SCALE; stage++) begin
-            qh_delay[stage] <= qh_delay[stage-1];
-          end
-        end
-      end
-
-      assign qh_scale_in = qh_delay[ST_SCALE];
-    end else begin : g_qh_now
-      assign qh_scale_in = qh;
-    end
-
-    assign gate_scale = item_q[ST_SCALE].gru_n ?
-        r_value[item_q[ST_SCALE].chunk] : ACT_OUT_W'(ACT_ONE);
-
-    bnp_act_rscale u_rscale (
-        .clk(clk),
-        .enable(enable_q),
-        .value(qh_scale_in),
-        .scale(gate_scale),
-        .result(qh_gated)
-    );
-
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        qx_delay[ST_PARTS+1] <= qx;
-        for (int stage = ST_PARTS + 2; stage <= ST_GATED; stage++) begin
-          qx_delay[stage] <= qx_delay[stage-1];
-        end
-      end
-    end
-
-    // Add and saturate once
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        pre_sum <= SUM_W'(qx_delay[ST_GATED]) + SUM_W'(qh_gated);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        if (pre_sum > SUM_W'(ACT_MAX)) begin
-          act_in <= ACT_MAX;
-        end else if (pre_sum < -SUM_W'(ACT_MAX)) begin
-          act_in <= -ACT_MAX;
-        end else begin
-          act_in <= ACT_IN_W'(pre_sum);
-        end
-
-        if (pre_sum > SUM_W'(INT8_MAX)) begin
-          linear <= INT8_MAX;
-        end else if (pre_sum < 0 && item_q[ST_SUM].out_kind == OUT_RELU) begin
-          linear <= '0;
-        end else if (pre_sum < -SUM_W'(INT8_MAX) - 1) begin
-          linear <= -INT8_MAX - 1;
-        end else begin
-          linear <= W8_W'(pre_sum);
-        end
-      end
-    end
-
-    // Sigmoid or tanh
-    bnp_act_fn u_fn (
-        .clk(clk),
-        .enable(enable_q),
+        .sx(sx_0[lane]),
+        .sh(sh_0[lane]),
+        .x_mult(x_mult_0),
+        .x_shift(x_shift_0),
+        .h_mult(h_mult_0),
+        .h_shift(h_shift_0),
+        .r_write(item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r),
+        .r_write_chunk(item_q[ST_R_OUT].chunk),
+        .scale_by_r(item_q[ST_SCALE].gru_n),
+        .scale_chunk(item_q[ST_SCALE].chunk),
+        .relu(item_q[ST_SUM].out_kind == OUT_RELU),
         .tanh_sel(item_q[ST_CLAMP].tanh_sel),
-        .a(act_in),
-        .y(activated)
+        .pass_linear(item_q[ST_ACT].out_kind == OUT_LINEAR || item_q[ST_ACT].out_kind == OUT_RELU),
+        .out_mult(out_mult_q),
+        .out_shift(out_shift_q),
+        .gate_row(item_q[ST_SCALED].out_kind == OUT_GATE),
+        .value(out_value[lane])
     );
-
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        linear_delay[ST_CLAMP+1] <= linear;
-        for (int stage = ST_CLAMP + 2; stage <= ST_ACT; stage++) begin
-          linear_delay[stage] <= linear_delay[stage-1];
-        end
-      end
-    end
-
-    // Output requantization of FC rows; the others pass through as 1.0
-    assign scale_in = (item_q[ST_ACT].out_kind == OUT_LINEAR ||
-                       item_q[ST_ACT].out_kind == OUT_RELU) ?
-        ACT_OUT_W'(linear_delay[ST_ACT]) : activated;
-
-    bnp_act_rq #(
-        .VALUE_W(ACT_OUT_W)
-    ) u_rq_out (
-        .clk(clk),
-        .enable(enable_q),
-        .value(scale_in),
-        .mult(out_mult_q),
-        .shift(out_shift_q),
-        .result(scaled)
-    );
-
-    always_ff @(posedge clk) begin
-      if (enable_q) begin
-        if (item_q[ST_SCALED].out_kind == OUT_GATE) begin
-          lane_out <= ACT_OUT_W'(scaled);
-        end else if (scaled > MID_W'(INT8_MAX)) begin
-          lane_out <= ACT_OUT_W'(INT8_MAX);
-        end else if (scaled < -MID_W'(INT8_MAX) - 1) begin
-          lane_out <= -ACT_OUT_W'(INT8_MAX) - 1;
-        end else begin
-          lane_out <= ACT_OUT_W'(scaled);
-        end
-      end
-    end
-
-    assign out_value[lane] = lane_out;
   end
 
   // Output buffer

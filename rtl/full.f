@@ -28,10 +28,12 @@ rtl/bnp_state.sv
 rtl/bnp_state_prefetch.sv
 rtl/bnp_state_issue.sv
 rtl/bnp_state_writer.sv
+rtl/bnp_act_pkg.sv
 rtl/bnp_act_table.sv
 rtl/bnp_act_fn.sv
 rtl/bnp_act_rq.sv
 rtl/bnp_act_rscale.sv
+rtl/bnp_act_lane.sv
 rtl/bnp_act.sv
 rtl/bnp_cell_skid.sv
 rtl/bnp_cell.sv
