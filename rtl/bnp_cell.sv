@@ -279,7 +279,7 @@ module bnp_cell
     take_item.last = gate_head.meta.last;
     if (intake == IN_LINEAR) begin
       take_item.wr_out = 1'b1;
-      take_item.wr_h = gate_head.meta.kind == RK_PROJ;
+      take_item.wr_h   = gate_head.meta.kind == RK_PROJ;
     end else if (is_plstm) begin
       take_item.from_hq = 1'b1;
       take_item.wr_c = 1'b1;
@@ -329,7 +329,7 @@ module bnp_cell
   logic [MULT_W-1:0] out_mult_q;
   logic [SHIFT_W-1:0] out_shift_q;
 
-  assign out_first = queue_valid[0] && queue_tag[0] == item_q[ST_HQ-1].tag;
+  assign out_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == item_q[ST_HQ-1].tag;
 
   always_ff @(posedge clk) begin
     if (enable_q) begin
