@@ -2,43 +2,45 @@
 module bnp_cell_sva
   import bnp_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           cmd_valid,
-    input logic                           cmd_ready,
-    input logic [  TAG_W-1:0]             cmd_tag,
-    input logic                           done_valid,
-    input logic [  TAG_W-1:0]             done_tag,
-    input logic                           kill_valid,
-    input logic [  TAG_W-1:0]             kill_tag,
-    input logic                           gate_valid,
-    input logic                           gate_pop,
-    input logic [  TAG_W-1:0]             gate_tag,
-    input logic [  ROW_W-1:0]             gate_index,
-    input logic [CHUNK_W-1:0]             gate_chunk,
-    input logic                           cstate_valid,
-    input logic                           cstate_pop,
-    input logic [  TAG_W-1:0]             cstate_tag,
-    input logic [  COL_W-1:0]             cstate_cell,
-    input logic [CHUNK_W-1:0]             cstate_chunk,
-    input logic                           col_valid,
-    input logic                           col_ready,
-    input logic [  TAG_W-1:0]             col_tag,
-    input logic [  ROW_W-1:0]             col_col,
-    input logic                           col_last,
-    input logic                           col_wr_h,
-    input logic                           col_wr_out,
-    input logic                           col_wr_c,
-    input logic [STREAMS-1:0][  W8_W-1:0] col_h,
-    input logic [STREAMS-1:0][CELL_W-1:0] col_c,
-    input logic                           mwr_valid,
-    input logic [  TAG_W-1:0]             mwr_tag,
-    input logic                           mwr_last,
-    input logic                           take,
-    input logic                           final_take,
-    input logic                           enable,
-    input logic                           column_write,
-    input logic                           write_full
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             cmd_valid,
+    input logic                             cmd_ready,
+    input logic [    TAG_W-1:0]             cmd_tag,
+    input logic                             done_valid,
+    input logic [    TAG_W-1:0]             done_tag,
+    input logic                             kill_valid,
+    input logic [    TAG_W-1:0]             kill_tag,
+    input logic                             gate_valid,
+    input logic                             gate_pop,
+    input logic [    TAG_W-1:0]             gate_tag,
+    input logic [    ROW_W-1:0]             gate_index,
+    input logic [  CHUNK_W-1:0]             gate_chunk,
+    input logic                             cstate_valid,
+    input logic                             cstate_pop,
+    input logic [    TAG_W-1:0]             cstate_tag,
+    input logic [    COL_W-1:0]             cstate_cell,
+    input logic [  CHUNK_W-1:0]             cstate_chunk,
+    input logic                             col_valid,
+    input logic                             col_ready,
+    input logic [    TAG_W-1:0]             col_tag,
+    input logic [    ROW_W-1:0]             col_col,
+    input logic                             col_last,
+    input logic                             col_wr_h,
+    input logic                             col_wr_out,
+    input logic                             col_wr_c,
+    input logic [  STREAMS-1:0][  W8_W-1:0] col_h,
+    input logic [  STREAMS-1:0][CELL_W-1:0] col_c,
+    input logic                             mwr_valid,
+    input logic [    TAG_W-1:0]             mwr_tag,
+    input logic                             mwr_last,
+    input logic                             take,
+    input logic                             final_take,
+    input logic                             enable,
+    input logic                             column_write,
+    input logic                             hq_used,
+    input logic [ACT_LANES-1:0]             hq_fits,
+    input logic                             write_full
 );
 
   default clocking @(posedge clk);
@@ -149,6 +151,10 @@ module bnp_cell_sva
   a_mwr_after_last :
   assert property (mwr_valid |-> !mwr_closed[mwr_tag]);
 
+  // The output requantization takes hq at 16 bits
+  a_hq_fits :
+  assert property (hq_used |-> &hq_fits);
+
 endmodule
 
 bind bnp_cell bnp_cell_sva u_cell_sva (
@@ -188,5 +194,7 @@ bind bnp_cell bnp_cell_sva u_cell_sva (
     .final_take(take && intake == IN_FINAL),
     .enable(enable_q),
     .column_write(column_write),
-    .write_full(column_q[write_sel_q].full)
+    .write_full(column_q[write_sel_q].full),
+    .hq_used(enable_q && item_q[ST_HQ].valid && item_q[ST_HQ].from_hq),
+    .hq_fits(hq_fits)
 );
