@@ -1,8 +1,9 @@
 // Weight decoder. It requests the weight groups and biases of up to two queued steps
 // through its two DMA clients, keeps the weight beats in a banked 256-beat buffer and
-// the bias beats in a small flop buffer, and feeds the unpacker, which sends one
-// checked group per cycle to the MAC array. A step that fails, gets a DMA error or is
-// killed is dropped from the buffers by jumping the read pointers over its beats.
+// the bias beats in an eight-beat buffer, and feeds the unpacker, which sends one
+// checked group per cycle to the MAC array. Both buffers are RAMs read ahead into small
+// beat queues. A step that fails, gets a DMA error or is killed is dropped from the
+// buffers by jumping the read pointers over its beats.
 module bnp_wdec
   import bnp_pkg::*;
   import bnp_wdec_pkg::*;
@@ -18,14 +19,20 @@ module bnp_wdec
   localparam int WBANK_DEPTH = WBUF_BEATS / 2;
   localparam int WPTR_W = $clog2(WBUF_BEATS);
   localparam int WUSED_W = $clog2(WBUF_BEATS + 1);
-  // Eight bias beats are 4,096 bits of flops and cover 64 rows
+  // Eight bias beats cover 64 rows. They take the first eight words of a RAM as deep as
+  // the smallest macro, because 4,096 bits of flops cost more cells than the macros.
   localparam int BBUF_BEATS = 8;
+  localparam int BIAS_RAM_DEPTH = 64;
+  localparam int BADDR_W = $clog2(BIAS_RAM_DEPTH);
   localparam int BPTR_W = $clog2(BBUF_BEATS);
   localparam int BUSED_W = $clog2(BBUF_BEATS + 1);
   localparam int BSLOT_W = $clog2(BIAS_ROWS_PER_BEAT);
+  localparam int BIAS_AHEAD = 2;
+  localparam int BAHEAD_W = $clog2(BIAS_AHEAD + 1);
   // A third beat slot hides the cycle a read loses to a write into the same bank
   localparam int BEAT_SLOTS = 3;
   localparam int BEAT_CNT_W = $clog2(BEAT_SLOTS + 1);
+  localparam int BEAT_SLOT_W = $clog2(BEAT_SLOTS);
 
   // Command queue
   entry_t cmd_entry;
@@ -81,21 +88,35 @@ module bnp_wdec
   logic read_pend_bank;
   logic read_pend_index;
 
-  // Beat queue behind the buffer, slot 0 is the oldest
+  // Beat queue behind the buffer, position 0 is the oldest. A beat stays in the store
+  // slot it was written to, and the queue keeps the slot number of each position.
   logic [BEAT_SLOTS-1:0] beat_valid;
   logic [BEAT_SLOTS-1:0] beat_index;
-  logic [BEAT_SLOTS-1:0][AXI_DATA_W-1:0] beat_data;
+  logic [BEAT_SLOTS-1:0][BEAT_SLOT_W-1:0] beat_slot;
+  logic [BEAT_SLOTS-1:0][AXI_DATA_W-1:0] beat_store;
+  logic [AXI_DATA_W-1:0] head_beat;
   logic beat_pop;
   logic [BEAT_SLOTS-1:0] beat_keep;
   logic [BEAT_SLOTS-1:0] beat_valid_next;
   logic [BEAT_SLOTS-1:0] beat_index_next;
-  logic [BEAT_SLOTS-1:0][AXI_DATA_W-1:0] beat_data_next;
+  logic [BEAT_SLOTS-1:0][BEAT_SLOT_W-1:0] beat_slot_next;
+  logic [BEAT_SLOTS-1:0] slot_taken;
+  logic [BEAT_SLOT_W-1:0] free_slot;
+  logic beat_insert;
   logic [BEAT_CNT_W-1:0] beat_count;
 
-  // Bias buffer
-  logic [BBUF_BEATS-1:0][BIAS_ROWS_PER_BEAT-1:0][2*ACC_W-1:0] bias_mem;
+  // Bias buffer and the beats read ahead of the unpacker
   logic [BPTR_W-1:0] bbuf_wr;
   logic [BPTR_W-1:0] bbuf_rd;
+  logic [BPTR_W-1:0] bbuf_fetch;
+  logic [BUSED_W-1:0] bbuf_stored;
+  logic [AXI_DATA_W-1:0] bias_rdata;
+  logic bias_read;
+  logic bias_pend;
+  logic bias_push;
+  logic [BIAS_AHEAD-1:0][AXI_DATA_W-1:0] bias_ahead;
+  logic bias_oldest;
+  logic [BAHEAD_W-1:0] bias_count;
   logic [BSLOT_W-1:0] bias_slot;
   logic bias_release;
 
@@ -318,20 +339,30 @@ module bnp_wdec
     end
     beat_valid_next = '0;
     beat_index_next = beat_index;
-    beat_data_next = beat_data;
+    beat_slot_next = beat_slot;
+    slot_taken = '0;
     fill = '0;
     for (int i = 0; i < BEAT_SLOTS; i++) begin
       if (beat_keep[i]) begin
         beat_valid_next[fill] = 1'b1;
         beat_index_next[fill] = beat_index[i];
-        beat_data_next[fill] = beat_data[i];
+        beat_slot_next[fill] = beat_slot[i];
+        slot_taken[beat_slot[i]] = 1'b1;
         fill = fill + 1'b1;
       end
     end
-    if (read_pend && !stop[read_pend_index] && (32'(fill) < BEAT_SLOTS)) begin
+
+    free_slot = '0;
+    for (int p = BEAT_SLOTS - 1; p >= 0; p--) begin
+      if (!slot_taken[p]) begin
+        free_slot = BEAT_SLOT_W'(p);
+      end
+    end
+    beat_insert = read_pend && !stop[read_pend_index] && (32'(fill) < BEAT_SLOTS);
+    if (beat_insert) begin
       beat_valid_next[fill] = 1'b1;
       beat_index_next[fill] = read_pend_index;
-      beat_data_next[fill]  = bank_rdata[read_pend_bank];
+      beat_slot_next[fill]  = free_slot;
     end
   end
 
@@ -339,51 +370,98 @@ module bnp_wdec
     if (!rst_n) begin
       beat_valid <= '0;
       beat_index <= '0;
+      beat_slot  <= '0;
     end else begin
       beat_valid <= beat_valid_next;
       beat_index <= beat_index_next;
+      beat_slot  <= beat_slot_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    beat_data <= beat_data_next;
+    if (beat_insert) begin
+      beat_store[free_slot] <= bank_rdata[read_pend_bank];
+    end
+  end
+
+  always_comb begin
+    head_beat = beat_store[0];
+    for (int p = 1; p < BEAT_SLOTS; p++) begin
+      if (beat_slot[0] == BEAT_SLOT_W'(p)) begin
+        head_beat = beat_store[p];
+      end
+    end
   end
 
   // Bias buffer
   assign bias_release = extract && un_eor && ((bias_slot == '1) || un_matrix_end);
-  assign bias_freed   = skip ? bbuf_unread[skip_index] : BUSED_W'(bias_release);
+  assign bias_freed = skip ? bbuf_unread[skip_index] : BUSED_W'(bias_release);
+  assign bbuf_stored = bbuf_unread[0] + bbuf_unread[1];
 
-  always_ff @(posedge clk) begin
-    if (bias_keep) begin
-      bias_mem[bbuf_wr] <= bias_rd.beat_data;
-    end
-  end
+  // An arriving beat has the RAM port, and the read ahead waits for a free cycle
+  assign bias_read = !bias_keep && !skip && (32'(bias_count) + 32'(bias_pend) < BIAS_AHEAD) &&
+      (32'(bbuf_stored) > 32'(bias_count) + 32'(bias_pend));
+  assign bias_push = bias_pend && !skip;
+
+  bnp_ram_1p #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(BIAS_RAM_DEPTH)
+  ) u_bias_ram (
+      .clk(clk),
+      .en(bias_keep || bias_read),
+      .we(bias_keep),
+      .addr(BADDR_W'(bias_keep ? bbuf_wr : bbuf_fetch)),
+      .wdata(bias_rd.beat_data),
+      .rdata(bias_rdata)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bbuf_wr   <= '0;
-      bbuf_rd   <= '0;
+      bbuf_wr <= '0;
+      bbuf_rd <= '0;
+      bbuf_fetch <= '0;
       bias_slot <= '0;
+      bias_pend <= 1'b0;
+      bias_oldest <= 1'b0;
+      bias_count <= '0;
     end else begin
       if (bias_keep) begin
         bbuf_wr <= bbuf_wr + 1'b1;
       end
+      bias_pend <= bias_read;
+
+      // A skip empties the read-ahead queue and reads again from the new start
       if (skip) begin
-        bbuf_rd   <= bbuf_rd + BPTR_W'(bbuf_unread[skip_index]);
+        bbuf_rd <= bbuf_rd + BPTR_W'(bbuf_unread[skip_index]);
+        bbuf_fetch <= bbuf_rd + BPTR_W'(bbuf_unread[skip_index]);
         bias_slot <= '0;
-      end else if (bias_release) begin
-        bbuf_rd   <= bbuf_rd + 1'b1;
-        bias_slot <= '0;
-      end else if (extract && un_eor) begin
-        bias_slot <= bias_slot + 1'b1;
+        bias_count <= '0;
+      end else begin
+        if (bias_read) begin
+          bbuf_fetch <= bbuf_fetch + 1'b1;
+        end
+        if (bias_release) begin
+          bbuf_rd <= bbuf_rd + 1'b1;
+          bias_slot <= '0;
+          bias_oldest <= !bias_oldest;
+        end else if (extract && un_eor) begin
+          bias_slot <= bias_slot + 1'b1;
+        end
+        bias_count <= bias_count + BAHEAD_W'(bias_push) - BAHEAD_W'(bias_release);
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (bias_push) begin
+      bias_ahead[bias_oldest^bias_count[0]] <= bias_rdata;
+    end
+  end
+
   // Bias of the current row
-  assign bias_word = bias_mem[bbuf_rd][bias_slot];
+  assign bias_word = bias_ahead[bias_oldest][bias_slot*2*ACC_W+:2*ACC_W];
   for (genvar e = 0; e < 2; e++) begin : g_bias_ready
-    assign bias_ready[e] = bbuf_unread[e] != '0;
+    assign bias_ready[e] = (bbuf_unread[e] != '0) && (bias_count != '0);
   end
 
   bnp_wdec_unpack u_unpack (
@@ -397,7 +475,7 @@ module bnp_wdec
       .drop(drop),
       .stop(stop),
       .beat_valid(beat_valid[0]),
-      .beat_data(beat_data[0]),
+      .beat_data(head_beat),
       .beat_pop(beat_pop),
       .bias_ready(bias_ready),
       .bias_word(bias_word),

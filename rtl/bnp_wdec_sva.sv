@@ -19,7 +19,10 @@ module bnp_wdec_sva
     input logic [3:0] bias_used,
     input logic [1:0][3:0] bbuf_unread,
     input logic [2:0] beat_valid,
+    input logic [2:0][1:0] beat_slot,
     input logic read_pend,
+    input logic [1:0] bias_count,
+    input logic bias_pend,
     input logic grp_valid,
     input logic grp_ready,
     input wgroup_t group,
@@ -61,6 +64,16 @@ module bnp_wdec_sva
   assert property ($countones(beat_valid) + 32'(read_pend) <= 3);
   a_beat_queue_order :
   assert property ((!beat_valid[1] || beat_valid[0]) && (!beat_valid[2] || beat_valid[1]));
+  a_beat_slots :
+  assert property ((beat_slot[0] < 3) && (!beat_valid[1] || ((beat_slot[1] < 3) &&
+      (beat_slot[1] != beat_slot[0]))) && (!beat_valid[2] || ((beat_slot[2] < 3) &&
+      (beat_slot[2] != beat_slot[0]) && (beat_slot[2] != beat_slot[1]))));
+
+  // Bias beats read ahead are beats of the buffer not yet released
+  a_bias_ahead :
+  assert property (32'(bias_count) + 32'(bias_pend) <= 2);
+  a_bias_ahead_stored :
+  assert property (32'(bias_count) + 32'(bias_pend) <= 32'(bbuf_unread[0]) + 32'(bbuf_unread[1]));
 
   // A group stays until the MAC takes it, unless its step was stopped
   a_grp_hold :
@@ -90,7 +103,10 @@ bind bnp_wdec bnp_wdec_sva u_wdec_sva (
     .bias_used(u_bias_req.used),
     .bbuf_unread(bbuf_unread),
     .beat_valid(beat_valid),
+    .beat_slot(beat_slot),
     .read_pend(read_pend),
+    .bias_count(bias_count),
+    .bias_pend(bias_pend),
     .grp_valid(grp.valid),
     .grp_ready(grp.ready),
     .group(grp.group),
