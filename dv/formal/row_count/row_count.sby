@@ -30,7 +30,7 @@ flatten
 # as well, because a beat's contents are free anyway. The stream multipliers give free
 # sums.
 wdec: cutpoint row_count_wdec_top/c:u_wdec.u_wgt_req.* row_count_wdec_top/c:u_wdec.u_bias_req.*
-wdec: cutpoint row_count_wdec_top/c:u_wdec.g_bank*
+wdec: cutpoint row_count_wdec_top/c:u_wdec.g_bank* row_count_wdec_top/c:u_wdec.u_bias_ram.*
 wdec: cutpoint row_count_wdec_top/w:u_wdec.u_unpack.chk_error
 mac: cutpoint row_count_mac_top/c:u_mac.g_stream*
 opt_clean
