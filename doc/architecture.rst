@@ -119,7 +119,12 @@ Data flow of a step
 The weight decoder requests the step's matrices (gate or FC matrix, then the
 projection matrix of a projected LSTM) through the weight client, in bursts of at
 most 16 beats, and only while its 256-beat buffer has room for every beat requested.
-Bias beats come through the bias client. The decoder unpacks one group per cycle,
+Bias beats come through the bias client into an eight-beat buffer, which covers 64
+rows. Both buffers are RAMs, and each is read ahead into a few beat registers in
+front of the unpacker (three weight beats, two bias beats), so the unpacker goes on
+to the next beat without a gap when that beat reached the buffer a few cycles
+earlier. The bias RAM has one port, and an arriving beat always takes it, because
+DMA beats cannot be held back. The decoder unpacks one group per cycle,
 checks every row (end-of-row after exactly K nonzeros, reserved bits zero, every
 column inside its part) and hands groups to the MAC array as ``wgroup_t``. A group
 carries its phase (gate or projection), its part (input or recurrent), start and
@@ -358,6 +363,10 @@ RAMs
    * - weight buffer
      - 256 x 512 bits in two banks by beat parity
      - one port each, so a write and a read can go on in the same cycle
+   * - bias buffer
+     - 8 x 512 bits, the first eight words of a 64 x 512 RAM (the smallest macro
+       depth)
+     - one port, and the read ahead waits for a cycle without an arriving beat
    * - descriptor table
      - 32 slots x 8 layers, one decoded layer entry each
      - one port, written by the fetcher and read by the scheduler

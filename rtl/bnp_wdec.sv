@@ -19,8 +19,8 @@ module bnp_wdec
   localparam int WBANK_DEPTH = WBUF_BEATS / 2;
   localparam int WPTR_W = $clog2(WBUF_BEATS);
   localparam int WUSED_W = $clog2(WBUF_BEATS + 1);
-  // Eight bias beats cover 64 rows. They take the first eight words of a RAM as deep as
-  // the smallest macro, because 4,096 bits of flops cost more cells than the macros.
+  // Eight bias beats cover 64 rows. They sit in the first eight words of a RAM as deep as
+  // the smallest macro, which takes far fewer cells than 4,096 bits of flops.
   localparam int BBUF_BEATS = 8;
   localparam int BIAS_RAM_DEPTH = 64;
   localparam int BADDR_W = $clog2(BIAS_RAM_DEPTH);
