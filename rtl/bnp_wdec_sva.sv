@@ -64,6 +64,8 @@ module bnp_wdec_sva
   assert property ($countones(beat_valid) + 32'(read_pend) <= 3);
   a_beat_queue_order :
   assert property ((!beat_valid[1] || beat_valid[0]) && (!beat_valid[2] || beat_valid[1]));
+
+  // Queued beats sit in distinct store slots
   a_beat_slots :
   assert property ((beat_slot[0] < 3) && (!beat_valid[1] || ((beat_slot[1] < 3) &&
       (beat_slot[1] != beat_slot[0]))) && (!beat_valid[2] || ((beat_slot[2] < 3) &&
