@@ -1,7 +1,8 @@
 // DMA engine and memory firewall: the AXI4 master shared by the seven clients.
-// Each client has its own splitter, firewall and ID, so its beats and responses come
-// back in order without a reorder buffer. Read addresses go out at one burst per
-// cycle with the weight stream first, and write bursts go out once buffered whole.
+// Each client has its own splitter and ID, so its beats and responses come back in
+// order without a reorder buffer. The read clients share one window check and the
+// write clients another. Read addresses go out at one burst per cycle with the weight
+// stream first, and write bursts go out once buffered whole.
 // Token buckets, outstanding-request counts and the post-reset quiet period live here.
 // A memory-side reset alone makes every client answer what it holds as bus errors,
 // and so does a tenant reset for the requests of that tenant not yet issued.
@@ -61,6 +62,7 @@ module bnp_dma
   localparam int BURST_W = $clog2(AXI_MAX_BEATS);
   localparam int PORTS = RD_CLIENTS + WR_CLIENTS;
   localparam int QUIET_W = $clog2(QUIET_CYCLES);
+  localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT;
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_SHIFT);
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -160,6 +162,13 @@ module bnp_dma
   logic [     PORTS-1:0][           TENANT_W-1:0] close_tenant;
   logic [     PORTS-1:0][             SLOT_W-1:0] close_slot;
   logic [     PORTS-1:0]                          close_slot_valid;
+  logic [     PORTS-1:0]                          check_offer;
+  logic [     PORTS-1:0][           TENANT_W-1:0] check_tenant;
+  logic [     PORTS-1:0]                          check_grant;
+  logic [     PORTS-1:0][AXI_ADDR_W-1:BEAT_SHIFT] check_addr;
+  logic [     PORTS-1:0][             PAGE_W-1:0] check_end_low;
+  logic                                           read_allowed;
+  logic                                           write_allowed;
 
   // read data, shared by the beat registers of the read clients
   logic [AXI_DATA_W-1:0]                          read_data;
@@ -190,6 +199,38 @@ module bnp_dma
     end
   end
 
+  // window checks, one for the read clients and one for the write clients
+  bnp_dma_firewall #(
+      .CLIENTS(RD_CLIENTS),
+      .WRITE  (1'b0),
+      .FIRST  (int'(CL_WEIGHT))
+  ) u_read_firewall (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .window       (cfg.window),
+      .offer        (check_offer[RD_CLIENTS-1:0]),
+      .offer_tenant (check_tenant[RD_CLIENTS-1:0]),
+      .grant        (check_grant[RD_CLIENTS-1:0]),
+      .check_addr   (check_addr[RD_CLIENTS-1:0]),
+      .check_end_low(check_end_low[RD_CLIENTS-1:0]),
+      .allowed      (read_allowed)
+  );
+
+  bnp_dma_firewall #(
+      .CLIENTS(WR_CLIENTS),
+      .WRITE  (1'b1)
+  ) u_write_firewall (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .window       (cfg.window),
+      .offer        (check_offer[PORTS-1:RD_CLIENTS]),
+      .offer_tenant (check_tenant[PORTS-1:RD_CLIENTS]),
+      .grant        (check_grant[PORTS-1:RD_CLIENTS]),
+      .check_addr   (check_addr[PORTS-1:RD_CLIENTS]),
+      .check_end_low(check_end_low[PORTS-1:RD_CLIENTS]),
+      .allowed      (write_allowed)
+  );
+
   bnp_dma_rdport #(
       .INFLIGHT(AXI_MAX_READS)
   ) u_desc (
@@ -198,7 +239,12 @@ module bnp_dma
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (desc_rd),
-      .window          (cfg.window),
+      .check_offer     (check_offer[CL_DESC]),
+      .check_tenant    (check_tenant[CL_DESC]),
+      .check_grant     (check_grant[CL_DESC]),
+      .check_addr      (check_addr[CL_DESC]),
+      .check_end_low   (check_end_low[CL_DESC]),
+      .allowed         (read_allowed),
       .read_data       (read_data),
       .head_addr       (rd_head_addr[CL_DESC]),
       .head_beats_m1   (rd_head_beats_m1[CL_DESC]),
@@ -221,7 +267,6 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[CL_DESC])
   );
 
-
   bnp_dma_rdport #(
       .INFLIGHT(AXI_MAX_BEATS)
   ) u_weight (
@@ -230,7 +275,12 @@ module bnp_dma
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (wgt_rd),
-      .window          (cfg.window),
+      .check_offer     (check_offer[CL_WEIGHT]),
+      .check_tenant    (check_tenant[CL_WEIGHT]),
+      .check_grant     (check_grant[CL_WEIGHT]),
+      .check_addr      (check_addr[CL_WEIGHT]),
+      .check_end_low   (check_end_low[CL_WEIGHT]),
+      .allowed         (read_allowed),
       .read_data       (read_data),
       .head_addr       (rd_head_addr[CL_WEIGHT]),
       .head_beats_m1   (rd_head_beats_m1[CL_WEIGHT]),
@@ -253,7 +303,6 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[CL_WEIGHT])
   );
 
-
   bnp_dma_rdport #(
       .INFLIGHT(AXI_MAX_READS)
   ) u_bias (
@@ -262,7 +311,12 @@ module bnp_dma
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (bias_rd),
-      .window          (cfg.window),
+      .check_offer     (check_offer[CL_BIAS]),
+      .check_tenant    (check_tenant[CL_BIAS]),
+      .check_grant     (check_grant[CL_BIAS]),
+      .check_addr      (check_addr[CL_BIAS]),
+      .check_end_low   (check_end_low[CL_BIAS]),
+      .allowed         (read_allowed),
       .read_data       (read_data),
       .head_addr       (rd_head_addr[CL_BIAS]),
       .head_beats_m1   (rd_head_beats_m1[CL_BIAS]),
@@ -285,7 +339,6 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[CL_BIAS])
   );
 
-
   bnp_dma_rdport #(
       .INFLIGHT(AXI_MAX_READS)
   ) u_operand (
@@ -294,7 +347,12 @@ module bnp_dma
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (op_rd),
-      .window          (cfg.window),
+      .check_offer     (check_offer[CL_OPERAND]),
+      .check_tenant    (check_tenant[CL_OPERAND]),
+      .check_grant     (check_grant[CL_OPERAND]),
+      .check_addr      (check_addr[CL_OPERAND]),
+      .check_end_low   (check_end_low[CL_OPERAND]),
+      .allowed         (read_allowed),
       .read_data       (read_data),
       .head_addr       (rd_head_addr[CL_OPERAND]),
       .head_beats_m1   (rd_head_beats_m1[CL_OPERAND]),
@@ -317,7 +375,6 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[CL_OPERAND])
   );
 
-
   bnp_dma_rdport #(
       .INFLIGHT(AXI_MAX_READS)
   ) u_state_rd (
@@ -326,7 +383,12 @@ module bnp_dma
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (st_rd),
-      .window          (cfg.window),
+      .check_offer     (check_offer[CL_STATE_RD]),
+      .check_tenant    (check_tenant[CL_STATE_RD]),
+      .check_grant     (check_grant[CL_STATE_RD]),
+      .check_addr      (check_addr[CL_STATE_RD]),
+      .check_end_low   (check_end_low[CL_STATE_RD]),
+      .allowed         (read_allowed),
       .read_data       (read_data),
       .head_addr       (rd_head_addr[CL_STATE_RD]),
       .head_beats_m1   (rd_head_beats_m1[CL_STATE_RD]),
@@ -349,14 +411,18 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[CL_STATE_RD])
   );
 
-
   bnp_dma_wrport u_state_wr (
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (st_wr),
-      .window          (cfg.window),
+      .check_offer     (check_offer[RD_CLIENTS+0]),
+      .check_tenant    (check_tenant[RD_CLIENTS+0]),
+      .check_grant     (check_grant[RD_CLIENTS+0]),
+      .check_addr      (check_addr[RD_CLIENTS+0]),
+      .check_end_low   (check_end_low[RD_CLIENTS+0]),
+      .allowed         (write_allowed),
       .head_addr       (wr_head_addr[0]),
       .head_beats_m1   (wr_head_beats_m1[0]),
       .head_tenant     (wr_head_tenant[0]),
@@ -382,14 +448,18 @@ module bnp_dma
       .close_slot_valid(close_slot_valid[RD_CLIENTS+0])
   );
 
-
   bnp_dma_wrport u_cpl (
       .clk             (clk),
       .rst_n           (rst_n),
       .flush_start     (flush_start),
       .tenant_flush    (dmactl.tenant_flush),
       .port            (cpl_wr),
-      .window          (cfg.window),
+      .check_offer     (check_offer[RD_CLIENTS+1]),
+      .check_tenant    (check_tenant[RD_CLIENTS+1]),
+      .check_grant     (check_grant[RD_CLIENTS+1]),
+      .check_addr      (check_addr[RD_CLIENTS+1]),
+      .check_end_low   (check_end_low[RD_CLIENTS+1]),
+      .allowed         (write_allowed),
       .head_addr       (wr_head_addr[1]),
       .head_beats_m1   (wr_head_beats_m1[1]),
       .head_tenant     (wr_head_tenant[1]),

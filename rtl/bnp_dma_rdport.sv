@@ -10,7 +10,8 @@ module bnp_dma_rdport
   import bnp_pkg::*;
 #(
     parameter  int INFLIGHT = 32,
-    localparam int BURST_W  = $clog2(AXI_MAX_BEATS)
+    localparam int BURST_W  = $clog2(AXI_MAX_BEATS),
+    localparam int PAGE_W   = PAGE_4K_SHIFT - BEAT_SHIFT
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +21,15 @@ module bnp_dma_rdport
 
     input logic [TENANTS-1:0] tenant_flush,
 
-    input window_t [   TENANTS-1:0][WINDOWS-1:0] window,
-    input logic    [AXI_DATA_W-1:0]              read_data,
+    input logic [AXI_DATA_W-1:0] read_data,
+
+    // shared firewall
+    output logic                           check_offer,
+    output logic [           TENANT_W-1:0] check_tenant,
+    input  logic                           check_grant,
+    output logic [AXI_ADDR_W-1:BEAT_SHIFT] check_addr,
+    output logic [             PAGE_W-1:0] check_end_low,
+    input  logic                           allowed,
 
     // head burst
     output logic [AXI_ADDR_W-1:BEAT_SHIFT] head_addr,
@@ -70,9 +78,7 @@ module bnp_dma_rdport
   logic flushing;
   logic flush_grant;
 
-  bnp_dma_split #(
-      .WRITE(1'b0)
-  ) u_split (
+  bnp_dma_split u_split (
       .clk             (clk),
       .rst_n           (rst_n),
       .req_valid       (port.req_valid),
@@ -80,7 +86,12 @@ module bnp_dma_rdport
       .req_ready       (port.req_ready),
       .hold            (flushing || flush_start),
       .idle            (split_idle),
-      .window          (window),
+      .check_offer     (check_offer),
+      .check_tenant    (check_tenant),
+      .check_grant     (check_grant),
+      .check_addr      (check_addr),
+      .check_end_low   (check_end_low),
+      .allowed         (allowed),
       .burst_valid     (head_valid),
       .burst_addr      (head_addr),
       .burst_beats_m1  (head_beats_m1),

@@ -1,7 +1,6 @@
 // Round-robin pick among requesters, starting after the last winner
 module bnp_dma_rr #(
-    parameter int N = 4,
-    localparam int INDEX_W = $clog2(N)
+    parameter int N = 4
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -10,35 +9,21 @@ module bnp_dma_rr #(
     output logic [N-1:0] grant
 );
 
-  logic [INDEX_W-1:0] last;
-  logic [INDEX_W-1:0] winner;
-  logic               found;
+  // requesters above the last winner go first, then the lowest of all
+  logic [N-1:0] after_last;
+  logic [N-1:0] upper;
+  logic [N-1:0] pick;
 
-  always_comb begin
-    grant  = '0;
-    winner = last;
-    found  = 1'b0;
-    for (int offset = 1; offset <= N; offset++) begin
-      int index;
-      index = int'(last) + offset;
-      if (index >= N) begin
-        index = index - N;
-      end
-      if (!found && request[index]) begin
-        found  = 1'b1;
-        winner = INDEX_W'(index);
-      end
-    end
-    if (found && enable) begin
-      grant[winner] = 1'b1;
-    end
-  end
+  assign upper = request & after_last;
+  assign pick  = (upper != '0) ? (upper & (~upper + 1'b1)) : (request & (~request + 1'b1));
+  assign grant = enable ? pick : '0;
 
+  // A win by the highest requester wraps the order, so no one is above it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last <= INDEX_W'(N - 1);
-    end else if (found && enable) begin
-      last <= winner;
+      after_last <= '0;
+    end else if (grant != '0) begin
+      after_last <= ~((grant << 1) - 1'b1);
     end
   end
 

@@ -1,14 +1,14 @@
-// Request queue, burst splitter and firewall of one DMA client. The head request is
-// cut into bursts of at most 16 beats that stay inside one 4 KB page, one burst per
-// cycle. Each burst is checked against the four windows of its tenant a cycle later
-// and queued with its verdict, so a denied burst keeps its place among the client's
-// other bursts.
+// Request queue and burst splitter of one DMA client. The head request is cut into
+// bursts of at most 16 beats that stay inside one 4 KB page, at most one burst per
+// cycle. Each burst waits for its turn at the shared firewall, is checked against the
+// four windows of its tenant a cycle later and queued with its verdict, so a denied
+// burst keeps its place among the client's other bursts.
 module bnp_dma_split
   import bnp_pkg::*;
 #(
-    parameter  bit WRITE   = 1'b0,
     parameter  int DEPTH   = 4,
-    localparam int BURST_W = $clog2(AXI_MAX_BEATS)
+    localparam int BURST_W = $clog2(AXI_MAX_BEATS),
+    localparam int PAGE_W  = PAGE_4K_SHIFT - BEAT_SHIFT
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +20,13 @@ module bnp_dma_split
     input  logic     hold,
     output logic     idle,
 
-    input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+    // shared firewall
+    output logic                           check_offer,
+    output logic [           TENANT_W-1:0] check_tenant,
+    input  logic                           check_grant,
+    output logic [AXI_ADDR_W-1:BEAT_SHIFT] check_addr,
+    output logic [             PAGE_W-1:0] check_end_low,
+    input  logic                           allowed,
 
     // checked bursts, oldest first
     output logic                           burst_valid,
@@ -34,7 +40,6 @@ module bnp_dma_split
     input  logic                           burst_pop
 );
 
-  localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT;
   localparam int OUT_COUNT_W = $clog2(DEPTH) + 1;
 
   typedef struct packed {
@@ -103,7 +108,9 @@ module bnp_dma_split
 
   // The output queue is credited with the burst in the check stage, so a burst
   // that is cut always finds room.
-  assign emit = cut_valid && (out_count + OUT_COUNT_W'(check_valid) < OUT_COUNT_W'(DEPTH));
+  assign check_offer = cut_valid && (out_count + OUT_COUNT_W'(check_valid) < OUT_COUNT_W'(DEPTH));
+  assign check_tenant = cut_tenant;
+  assign emit = check_offer && check_grant;
   assign queue_pop = !queue_empty && (!cut_valid || (emit && size_last));
 
   always_ff @(posedge clk) begin
@@ -130,11 +137,7 @@ module bnp_dma_split
   end
 
   // check stage
-  burst_t                            check;
-  logic    [             PAGE_W-1:0] check_end_low;
-  window_t [            WINDOWS-1:0] check_window;
-  logic    [AXI_ADDR_W-1:BEAT_SHIFT] check_end;
-  logic                              allowed;
+  burst_t check;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,22 +157,10 @@ module bnp_dma_split
       check.last       <= size_last;
       check.denied     <= 1'b0;
       check_end_low    <= cut_addr[PAGE_4K_SHIFT-1:BEAT_SHIFT] + PAGE_W'(size_m1);
-      check_window     <= window[cut_tenant];
     end
   end
 
-  // A burst never crosses its page, so its last granule shares the upper bits.
-  assign check_end = {check.addr[AXI_ADDR_W-1:PAGE_4K_SHIFT], check_end_low};
-
-  always_comb begin
-    allowed = 1'b0;
-    for (int w = 0; w < WINDOWS; w++) begin
-      if ((WRITE ? check_window[w].wr_en : check_window[w].rd_en) &&
-          check.addr >= check_window[w].base && check_end <= check_window[w].limit) begin
-        allowed = 1'b1;
-      end
-    end
-  end
+  assign check_addr = check.addr;
 
   // checked bursts
   burst_t checked;

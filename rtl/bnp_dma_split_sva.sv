@@ -1,6 +1,6 @@
-// Bound checks of the DMA firewall: each burst is checked in its page against the
-// tenant's windows of the cycle before, and every queued burst it admitted keeps the
-// bounds of the window that admitted it for the checks further down
+// Bound checks of the DMA firewall for one client: each burst is checked in its page
+// against the tenant's windows of the cycle before, and every queued burst it
+// admitted keeps the bounds of the window that admitted it for the checks further down
 module bnp_dma_split_sva
   import bnp_pkg::*;
 #(
@@ -24,6 +24,7 @@ module bnp_dma_split_sva
     input window_t [     WINDOWS-1:0]   check_window,
     input logic    [      PAGE_W-1:0]   check_end_low,
     input logic                         allowed,
+    input logic                         served,
 
     input logic               burst_valid,
     input logic [ ADDR_W-1:0] burst_addr,
@@ -69,6 +70,8 @@ module bnp_dma_split_sva
   assign head_ghost = ghost[read_ptr];
 
   // Check stage
+  a_served :
+  assert property (@(posedge clk) disable iff (!rst_n) served == check_valid);
   a_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
     check_valid |-> check_window == window_q[check_tenant]);
@@ -91,25 +94,38 @@ module bnp_dma_split_sva
 
 endmodule
 
-bind bnp_dma_split bnp_dma_split_sva #(
-    .WRITE(WRITE),
-    .DEPTH(DEPTH)
-) u_window_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .window        (window),
-    .check_valid   (check_valid),
-    .check_addr    (check.addr),
-    .check_beats_m1(check.beats_m1),
-    .check_tenant  (check.tenant),
-    .check_window  (check_window),
-    .check_end_low (check_end_low),
-    .allowed       (allowed),
-    .burst_valid   (burst_valid),
-    .burst_addr    (burst_addr),
-    .burst_beats_m1(burst_beats_m1),
-    .burst_denied  (burst_denied),
-    .write_ptr     (u_bursts.write_ptr),
-    .read_ptr      (u_bursts.read_ptr),
-    .head_ghost    ()
-);
+// Bound in bnp_dma, one per client, because the window copy and the verdict come
+// from the shared firewall
+`define BNP_DMA_SPLIT_SVA(CLIENT, FIREWALL, INDEX, DIRECTION) \
+  bind bnp_dma bnp_dma_split_sva #( \
+      .WRITE(DIRECTION) \
+  ) u_``CLIENT``_window_sva ( \
+      .clk           (clk), \
+      .rst_n         (rst_n), \
+      .window        (cfg.window), \
+      .check_valid   (u_``CLIENT``.u_split.check_valid), \
+      .check_addr    (u_``CLIENT``.u_split.check.addr), \
+      .check_beats_m1(u_``CLIENT``.u_split.check.beats_m1), \
+      .check_tenant  (u_``CLIENT``.u_split.check.tenant), \
+      .check_window  (FIREWALL.check_window), \
+      .check_end_low (u_``CLIENT``.u_split.check_end_low), \
+      .allowed       (FIREWALL.allowed), \
+      .served        (FIREWALL.check_client[INDEX]), \
+      .burst_valid   (u_``CLIENT``.u_split.burst_valid), \
+      .burst_addr    (u_``CLIENT``.u_split.burst_addr), \
+      .burst_beats_m1(u_``CLIENT``.u_split.burst_beats_m1), \
+      .burst_denied  (u_``CLIENT``.u_split.burst_denied), \
+      .write_ptr     (u_``CLIENT``.u_split.u_bursts.write_ptr), \
+      .read_ptr      (u_``CLIENT``.u_split.u_bursts.read_ptr), \
+      .head_ghost    () \
+  );
+
+`BNP_DMA_SPLIT_SVA(desc, u_read_firewall, 0, 1'b0)
+`BNP_DMA_SPLIT_SVA(weight, u_read_firewall, 1, 1'b0)
+`BNP_DMA_SPLIT_SVA(bias, u_read_firewall, 2, 1'b0)
+`BNP_DMA_SPLIT_SVA(operand, u_read_firewall, 3, 1'b0)
+`BNP_DMA_SPLIT_SVA(state_rd, u_read_firewall, 4, 1'b0)
+`BNP_DMA_SPLIT_SVA(state_wr, u_write_firewall, 0, 1'b1)
+`BNP_DMA_SPLIT_SVA(cpl, u_write_firewall, 1, 1'b1)
+
+`undef BNP_DMA_SPLIT_SVA

@@ -161,12 +161,12 @@ bind bnp_dma bnp_dma_sva u_sva (
     .ar_tenant   (u_issue.ar_tenant),
     .aw_tenant   (aw_tenant),
     .rd_ghost    ({
-      u_state_rd.u_split.u_window_sva.head_ghost,
-      u_operand.u_split.u_window_sva.head_ghost,
-      u_bias.u_split.u_window_sva.head_ghost,
-      u_weight.u_split.u_window_sva.head_ghost,
-      u_desc.u_split.u_window_sva.head_ghost
+      u_state_rd_window_sva.head_ghost,
+      u_operand_window_sva.head_ghost,
+      u_bias_window_sva.head_ghost,
+      u_weight_window_sva.head_ghost,
+      u_desc_window_sva.head_ghost
     }),
-    .wr_ghost    ({u_cpl.u_sva.head_ghost, u_state_wr.u_sva.head_ghost}),
+    .wr_ghost    ({u_cpl_sva.head_ghost, u_state_wr_sva.head_ghost}),
     .aw_client   (aw_client)
 );

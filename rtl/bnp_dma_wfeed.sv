@@ -1,5 +1,7 @@
 // Write data feed: reads the beats of every accepted write burst from its client's
-// buffer in address order and queues them for the bus stage.
+// buffer in address order and hands them to the bus stage. A beat read from a buffer
+// goes straight to the bus stage when it is free, and waits in a two-beat skid queue
+// otherwise.
 module bnp_dma_wfeed
   import bnp_pkg::*;
 #(
@@ -28,7 +30,7 @@ module bnp_dma_wfeed
     input  logic                  feed_ready
 );
 
-  localparam int SKID_DEPTH = 4;
+  localparam int SKID_DEPTH = 2;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH) + 1;
 
   typedef struct packed {
@@ -100,9 +102,12 @@ module bnp_dma_wfeed
     end
   end
 
-  // skid queue
+  // skid queue, passed by a beat that finds it empty and the bus stage ready
+  beat_t read_beat;
   beat_t skid_head;
   logic  skid_empty;
+
+  assign read_beat = {read_strb[read_client], read_data[read_client]};
 
   bnp_dma_fifo #(
       .WIDTH($bits(beat_t)),
@@ -110,17 +115,17 @@ module bnp_dma_wfeed
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (read_pending),
-      .push_data({read_strb[read_client], read_data[read_client]}),
-      .pop      (feed_valid && feed_ready),
+      .push     (read_pending && !(skid_empty && feed_ready)),
+      .push_data(read_beat),
+      .pop      (!skid_empty && feed_ready),
       .head     (skid_head),
       .empty    (skid_empty),
       .full     (),
       .count    (skid_count)
   );
 
-  assign feed_valid = !skid_empty;
-  assign feed_data  = skid_head.data;
-  assign feed_strb  = skid_head.strb;
+  assign feed_valid = !skid_empty || read_pending;
+  assign feed_data  = skid_empty ? read_beat.data : skid_head.data;
+  assign feed_strb  = skid_empty ? read_beat.strb : skid_head.strb;
 
 endmodule

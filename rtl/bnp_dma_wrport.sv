@@ -10,7 +10,8 @@ module bnp_dma_wrport
   import bnp_pkg::*;
 #(
     parameter int BUFFER_ROWS = 64,
-    localparam int BURST_W = $clog2(AXI_MAX_BEATS)
+    localparam int BURST_W = $clog2(AXI_MAX_BEATS),
+    localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,13 @@ module bnp_dma_wrport
 
     input logic [TENANTS-1:0] tenant_flush,
 
-    input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+    // shared firewall
+    output logic                           check_offer,
+    output logic [           TENANT_W-1:0] check_tenant,
+    input  logic                           check_grant,
+    output logic [AXI_ADDR_W-1:BEAT_SHIFT] check_addr,
+    output logic [             PAGE_W-1:0] check_end_low,
+    input  logic                           allowed,
 
     // head burst with all its data buffered
     output logic [AXI_ADDR_W-1:BEAT_SHIFT] head_addr,
@@ -88,9 +95,7 @@ module bnp_dma_wrport
   logic   split_idle;
   logic   flushing;
 
-  bnp_dma_split #(
-      .WRITE(1'b1)
-  ) u_split (
+  bnp_dma_split u_split (
       .clk             (clk),
       .rst_n           (rst_n),
       .req_valid       (port.req_valid),
@@ -98,7 +103,12 @@ module bnp_dma_wrport
       .req_ready       (port.req_ready),
       .hold            (flushing || flush_start),
       .idle            (split_idle),
-      .window          (window),
+      .check_offer     (check_offer),
+      .check_tenant    (check_tenant),
+      .check_grant     (check_grant),
+      .check_addr      (check_addr),
+      .check_end_low   (check_end_low),
+      .allowed         (allowed),
       .burst_valid     (filling_valid),
       .burst_addr      (filling.addr),
       .burst_beats_m1  (filling.beats_m1),

@@ -62,23 +62,30 @@ module bnp_dma_wrport_sva
 
 endmodule
 
-bind bnp_dma_wrport bnp_dma_wrport_sva u_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .read_en    (read_en),
-    .flushing   (flushing),
-    .used       (9'(used)),
-    .take       (take),
-    .data_last  (port.data_last),
-    .skip       (skip),
-    .burst_end  (filling_pop),
-    .request_end(filling.last),
-    .split_ghost(u_split.u_window_sva.head_ghost),
-    .write_ptr(u_ready.write_ptr),
-    .read_ptr(u_ready.read_ptr),
-    .head_valid(head_valid),
-    .head_addr(ready_head.addr),
-    .head_beats_m1(ready_head.beats_m1),
-    .head_denied(ready_head.denied),
-    .head_ghost()
-);
+// Bound in bnp_dma, one per write client, to reach the ghost of the client's split
+`define BNP_DMA_WRPORT_SVA(CLIENT, PORT) \
+  bind bnp_dma bnp_dma_wrport_sva u_``CLIENT``_sva ( \
+      .clk          (clk), \
+      .rst_n        (rst_n), \
+      .read_en      (u_``CLIENT``.read_en), \
+      .flushing     (u_``CLIENT``.flushing), \
+      .used         (9'(u_``CLIENT``.used)), \
+      .take         (u_``CLIENT``.take), \
+      .data_last    (PORT.data_last), \
+      .skip         (u_``CLIENT``.skip), \
+      .burst_end    (u_``CLIENT``.filling_pop), \
+      .request_end  (u_``CLIENT``.filling.last), \
+      .split_ghost  (u_``CLIENT``_window_sva.head_ghost), \
+      .write_ptr    (u_``CLIENT``.u_ready.write_ptr), \
+      .read_ptr     (u_``CLIENT``.u_ready.read_ptr), \
+      .head_valid   (u_``CLIENT``.head_valid), \
+      .head_addr    (u_``CLIENT``.ready_head.addr), \
+      .head_beats_m1(u_``CLIENT``.ready_head.beats_m1), \
+      .head_denied  (u_``CLIENT``.ready_head.denied), \
+      .head_ghost   () \
+  );
+
+`BNP_DMA_WRPORT_SVA(state_wr, st_wr)
+`BNP_DMA_WRPORT_SVA(cpl, cpl_wr)
+
+`undef BNP_DMA_WRPORT_SVA

@@ -50,6 +50,7 @@ rtl/bnp_mac.sv
 rtl/bnp_dma_fifo.sv
 rtl/bnp_dma_rr.sv
 rtl/bnp_dma_split.sv
+rtl/bnp_dma_firewall.sv
 rtl/bnp_dma_rdport.sv
 rtl/bnp_dma_wrport.sv
 rtl/bnp_dma_wfeed.sv

@@ -1,6 +1,6 @@
 // Formal top: bnp_dma with free clients, windows and AXI slave, after one reset of both
 // domains. Windows may change in any cycle, as a register write can take effect in any.
-`define DMA_WINDOW_SPLIT(NAME, DIRECTION, PATH) \
+`define DMA_WINDOW_SPLIT(NAME, DIRECTION, PATH, FIREWALL) \
   dma_window_split #( \
       .WRITE(DIRECTION) \
   ) u_``NAME ( \
@@ -11,7 +11,7 @@
       .check_addr    (PATH.check.addr), \
       .check_beats_m1(PATH.check.beats_m1), \
       .check_tenant  (PATH.check.tenant), \
-      .check_window  (PATH.check_window), \
+      .check_window  (FIREWALL.check_window), \
       .check_end_low (PATH.check_end_low), \
       .allowed       (PATH.allowed), \
       .write_ptr     (PATH.u_bursts.write_ptr), \
@@ -204,13 +204,13 @@ module dma_window_top
   logic [GHOST_W-1:0] state_wr_ghost;
   logic [GHOST_W-1:0] cpl_ghost;
 
-  `DMA_WINDOW_SPLIT(desc, 1'b0, u_dma.u_desc.u_split)
-  `DMA_WINDOW_SPLIT(weight, 1'b0, u_dma.u_weight.u_split)
-  `DMA_WINDOW_SPLIT(bias, 1'b0, u_dma.u_bias.u_split)
-  `DMA_WINDOW_SPLIT(operand, 1'b0, u_dma.u_operand.u_split)
-  `DMA_WINDOW_SPLIT(state_rd, 1'b0, u_dma.u_state_rd.u_split)
-  `DMA_WINDOW_SPLIT(state_wr, 1'b1, u_dma.u_state_wr.u_split)
-  `DMA_WINDOW_SPLIT(cpl, 1'b1, u_dma.u_cpl.u_split)
+  `DMA_WINDOW_SPLIT(desc, 1'b0, u_dma.u_desc.u_split, u_dma.u_read_firewall)
+  `DMA_WINDOW_SPLIT(weight, 1'b0, u_dma.u_weight.u_split, u_dma.u_read_firewall)
+  `DMA_WINDOW_SPLIT(bias, 1'b0, u_dma.u_bias.u_split, u_dma.u_read_firewall)
+  `DMA_WINDOW_SPLIT(operand, 1'b0, u_dma.u_operand.u_split, u_dma.u_read_firewall)
+  `DMA_WINDOW_SPLIT(state_rd, 1'b0, u_dma.u_state_rd.u_split, u_dma.u_read_firewall)
+  `DMA_WINDOW_SPLIT(state_wr, 1'b1, u_dma.u_state_wr.u_split, u_dma.u_write_firewall)
+  `DMA_WINDOW_SPLIT(cpl, 1'b1, u_dma.u_cpl.u_split, u_dma.u_write_firewall)
 
   // Write bursts with their data in
   logic [GHOST_W-1:0] state_wr_ready_ghost;
