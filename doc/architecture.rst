@@ -256,6 +256,18 @@ boundaries, and each piece is checked against the tenant's windows. A denied pie
 never reaches AXI. The client gets an error response of the same length in order
 with its other bursts.
 
+Every client cuts its own bursts, but the window check is shared. The five read
+clients share one check and the two write clients another, and each check takes one
+burst per cycle, which is the rate of its address channel. The read check serves the
+weight stream first and the other read clients in turn, as the read address channel
+does. A picked burst is compared with a copy of its tenant's four windows taken in
+the cycle it was picked, so a window write applies to every burst picked after it.
+
+On the write side, the feed reads the beats of each accepted burst from its client's
+buffer in address order. A beat goes straight to the bus stage when that can take it,
+and otherwise waits in a two-beat skid queue. The feed reads a beat only while the
+queue and the beat in flight leave room, which still allows one beat per cycle.
+
 The weight stream has first call on the read port while its buffer has room. At a
 round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
 few in the DMA), 0.5 beat per cycle needs 10 bursts in flight, and its 256-beat
