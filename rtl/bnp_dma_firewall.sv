@@ -23,7 +23,7 @@ module bnp_dma_firewall
 
     // bursts in the check stage of each client
     input  logic [CLIENTS-1:0][AXI_ADDR_W-1:BEAT_SHIFT] check_addr,
-    input  logic [CLIENTS-1:0][            PAGE_W-1:0] check_end_low,
+    input  logic [CLIENTS-1:0][             PAGE_W-1:0] check_end_low,
     output logic                                        allowed
 );
 
@@ -80,7 +80,7 @@ module bnp_dma_firewall
 
   // burst under check
   logic [AXI_ADDR_W-1:BEAT_SHIFT] addr;
-  logic [            PAGE_W-1:0] end_low;
+  logic [             PAGE_W-1:0] end_low;
   logic [AXI_ADDR_W-1:BEAT_SHIFT] last;
 
   always_comb begin
