@@ -414,7 +414,7 @@ one.
 | mac | 14,697 | 1,151 | routed: setup WNS +941.0 ps (WC), +1,350.4 ps (BC); hold WNS +36.9 ps (WC), +23.3 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,232 um2 at 37% |
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
 | contain | 11,744 | 219 | routed: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
-| host_if | 18,003 | 1,857 | placed and clock tree built; detailed routing ended for memory in its fourth iteration (115 violations left), and its second run had not finished |
+| host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
 | sched | 22,004 | 6,799 | placed, clock tree built and globally routed, on the scheduler before its last change; detailed routing stopped to free memory |
 | cell | 40,780 | 1,018 | placed and clock tree built; stopped during global routing to free memory |
 | wdec | 42,432 | 2,081 | synthesized; stopped during global placement |
