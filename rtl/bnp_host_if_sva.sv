@@ -1,7 +1,6 @@
 // Checker for bnp_host_if: AXI4-Lite handshakes, response order, writer queue, windows
 module bnp_host_if_sva
   import bnp_pkg::*;
-  import bnp_host_window_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -51,8 +50,6 @@ module bnp_host_if_sva
   localparam int WRITER_DEPTH = 4;
   localparam int CHANNEL_DEPTH = 2;
   localparam int HELD_W = $clog2(CHANNEL_DEPTH + 1);
-  localparam int WINDOW_W = $clog2(WINDOWS);
-
 
   default clocking cb @(posedge clk);
   endclocking
@@ -109,69 +106,35 @@ module bnp_host_if_sva
   a_clear_idle :
   assert property ((clear_now & writer_busy) == '0);
 
-  // Accepted AW and W not yet handed on, oldest first
-  logic [CHANNEL_DEPTH-1:0][LITE_ADDR_W-1:0] aw_queue;
-  logic [CHANNEL_DEPTH-1:0][LITE_DATA_W+LITE_STRB_W-1:0] w_queue;
+  // Model of the accepted writes and the windows they make
   logic [HELD_W-1:0] aw_held;
   logic [HELD_W-1:0] w_held;
-  logic aw_take;
-  logic w_take;
-
-  assign aw_take = s_axil_awvalid && s_axil_awready;
-  assign w_take  = s_axil_wvalid && s_axil_wready;
-
-  // Writes in the issue and execute stages
-  logic issue_model_valid;
-  write_t issue_model;
-  logic exec_model_valid;
-  write_t exec_model;
   logic done_window;
   window_t [TENANTS-1:0][WINDOWS-1:0] model;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held <= '0;
-      w_held <= '0;
-      issue_model_valid <= 1'b0;
-      exec_model_valid <= 1'b0;
-      done_window <= 1'b0;
-      for (int t = 0; t < TENANTS; t++) begin
-        for (int w = 0; w < WINDOWS; w++) begin
-          model[t][w] <= '{base: '0, limit: '0, rd_en: 1'b0, wr_en: 1'b0};
-        end
-      end
-    end else begin
-      if (hand_on) begin
-        aw_queue[0] <= aw_queue[1];
-        w_queue[0]  <= w_queue[1];
-      end
-      if (aw_take) begin
-        aw_queue[aw_held-HELD_W'(hand_on)] <= s_axil_awaddr;
-      end
-      if (w_take) begin
-        w_queue[w_held-HELD_W'(hand_on)] <= {s_axil_wdata, s_axil_wstrb};
-      end
-      aw_held <= aw_held + HELD_W'(aw_take) - HELD_W'(hand_on);
-      w_held <= w_held + HELD_W'(w_take) - HELD_W'(hand_on);
-
-      issue_model_valid <= hand_on;
-      if (hand_on) begin
-        issue_model <= '{
-            addr: aw_queue[0],
-            data: w_queue[0][LITE_STRB_W+:LITE_DATA_W],
-            strb: w_queue[0][LITE_STRB_W-1:0]
-        };
-      end
-      exec_model_valid <= issue_model_valid;
-      exec_model <= issue_model;
-      done_window <= exec_model_valid && is_window(exec_model.addr);
-
-      if (exec_model_valid && is_window(exec_model.addr)) begin
-        model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]] <= written(
-            model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]], exec_model);
-      end
-    end
-  end
+  bnp_host_window_model u_model (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .awvalid    (s_axil_awvalid),
+      .awready    (s_axil_awready),
+      .awaddr     (s_axil_awaddr),
+      .wvalid     (s_axil_wvalid),
+      .wready     (s_axil_wready),
+      .wdata      (s_axil_wdata),
+      .wstrb      (s_axil_wstrb),
+      .hand_on    (hand_on),
+      .model      (model),
+      .aw_queue   (),
+      .w_queue    (),
+      .aw_held    (aw_held),
+      .w_held     (w_held),
+      .issue_valid(),
+      .issue      (),
+      .exec_valid (),
+      .exec       (),
+      .done_window(done_window),
+      .done_page  ()
+  );
 
   // Windows change only by an accepted write to their own register, or a block reset
   a_window_model :

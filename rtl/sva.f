@@ -16,6 +16,7 @@ rtl/bnp_dma_fifo_sva.sv
 rtl/bnp_dma_rdport_sva.sv
 rtl/bnp_dma_wrport_sva.sv
 rtl/bnp_host_window_pkg.sv
+rtl/bnp_host_window_model.sv
 rtl/bnp_host_if_sva.sv
 rtl/bnp_contain_sva.sv
 rtl/bnp_host_fifo_sva.sv

@@ -17,7 +17,7 @@ cover: smtbmc yices
 [script]
 # Processes are lowered without ROMs. The decode case table as a ROM would have its
 # contents free in the induction step, as memory init values hold only at step 0.
-read_slang --no-proc -D BNP_FORMAL --top host_windows_top bnp_pkg.sv bnp_host_pkg.sv bnp_cfg_if.sv bnp_ring_if.sv bnp_cpl_if.sv bnp_dma_wr_if.sv bnp_reg_if.sv bnp_ctrl_if.sv bnp_cnt_if.sv bnp_host_fifo.sv bnp_host_axil.sv bnp_host_decode.sv bnp_host_regs.sv bnp_host_cpl.sv bnp_host_if.sv bnp_host_window_pkg.sv host_windows_check.sv host_windows_top.sv
+read_slang --no-proc -D BNP_FORMAL --top host_windows_top bnp_pkg.sv bnp_host_pkg.sv bnp_cfg_if.sv bnp_ring_if.sv bnp_cpl_if.sv bnp_dma_wr_if.sv bnp_reg_if.sv bnp_ctrl_if.sv bnp_cnt_if.sv bnp_host_fifo.sv bnp_host_axil.sv bnp_host_decode.sv bnp_host_regs.sv bnp_host_cpl.sv bnp_host_if.sv bnp_host_window_pkg.sv bnp_host_window_model.sv host_windows_check.sv host_windows_top.sv
 proc -norom
 prep -top host_windows_top
 
@@ -38,5 +38,6 @@ prep -top host_windows_top
 ../../../rtl/bnp_host_cpl.sv
 ../../../rtl/bnp_host_if.sv
 ../../../rtl/bnp_host_window_pkg.sv
+../../../rtl/bnp_host_window_model.sv
 host_windows_check.sv
 host_windows_top.sv

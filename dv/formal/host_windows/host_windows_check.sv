@@ -49,82 +49,46 @@ module host_windows_check
     input logic [LITE_DATA_W-1:0]                              exec_wdata,
     input logic [LITE_STRB_W-1:0]                              exec_wstrb
 );
-  localparam int WINDOW_W = $clog2(WINDOWS);
 
-
-  // Accepted transfers not yet handed on, oldest first
+  // Model of the accepted writes and the windows they make
   logic [QUEUE_DEPTH-1:0][LITE_ADDR_W-1:0] aw_queue;
   logic [QUEUE_DEPTH-1:0][LITE_DATA_W+LITE_STRB_W-1:0] w_queue;
   logic [COUNT_W-1:0] aw_held;
   logic [COUNT_W-1:0] w_held;
-  logic aw_take;
-  logic w_take;
-
-  assign aw_take = awvalid && awready;
-  assign w_take  = wvalid && wready;
-
-  // Writes on their way through the issue and execute stages
   logic issue_model_valid;
   write_t issue_model;
   logic exec_model_valid;
   write_t exec_model;
   logic done_window;
   logic done_page;
-
-  // Model windows
   window_t [TENANTS-1:0][WINDOWS-1:0] model;
+
+  bnp_host_window_model u_model (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .awvalid    (awvalid),
+      .awready    (awready),
+      .awaddr     (awaddr),
+      .wvalid     (wvalid),
+      .wready     (wready),
+      .wdata      (wdata),
+      .wstrb      (wstrb),
+      .hand_on    (hand_on),
+      .model      (model),
+      .aw_queue   (aw_queue),
+      .w_queue    (w_queue),
+      .aw_held    (aw_held),
+      .w_held     (w_held),
+      .issue_valid(issue_model_valid),
+      .issue      (issue_model),
+      .exec_valid (exec_model_valid),
+      .exec       (exec_model),
+      .done_window(done_window),
+      .done_page  (done_page)
+  );
+
   window_t [TENANTS-1:0][WINDOWS-1:0] past_window;
   logic past_rst_n;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held <= '0;
-      w_held <= '0;
-      issue_model_valid <= 1'b0;
-      exec_model_valid <= 1'b0;
-      done_window <= 1'b0;
-      done_page <= 1'b0;
-      for (int t = 0; t < TENANTS; t++) begin
-        for (int w = 0; w < WINDOWS; w++) begin
-          model[t][w] <= '{base: '0, limit: '0, rd_en: 1'b0, wr_en: 1'b0};
-        end
-      end
-    end else begin
-      // Queues
-      if (hand_on) begin
-        aw_queue[0] <= aw_queue[1];
-        w_queue[0]  <= w_queue[1];
-      end
-      if (aw_take) begin
-        aw_queue[aw_held-COUNT_W'(hand_on)] <= awaddr;
-      end
-      if (w_take) begin
-        w_queue[w_held-COUNT_W'(hand_on)] <= {wdata, wstrb};
-      end
-      aw_held <= aw_held + COUNT_W'(aw_take) - COUNT_W'(hand_on);
-      w_held <= w_held + COUNT_W'(w_take) - COUNT_W'(hand_on);
-
-      // Stages
-      issue_model_valid <= hand_on;
-      if (hand_on) begin
-        issue_model <= '{
-            addr: aw_queue[0],
-            data: w_queue[0][LITE_STRB_W+:LITE_DATA_W],
-            strb: w_queue[0][LITE_STRB_W-1:0]
-        };
-      end
-      exec_model_valid <= issue_model_valid;
-      exec_model <= issue_model;
-      done_window <= exec_model_valid && is_window(exec_model.addr);
-      done_page <= exec_model_valid && (exec_model.addr[LITE_ADDR_W-1:PAGE_4K_SHIFT] != '0);
-
-      // Register write
-      if (exec_model_valid && is_window(exec_model.addr)) begin
-        model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]] <= written(
-            model[tenant_of(exec_model.addr[11:6])][exec_model.addr[4+:WINDOW_W]], exec_model);
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     past_window <= window;
