@@ -1,6 +1,13 @@
+# Containment of every AXI burst in its tenant's windows, by k-induction
+[tasks]
+prove: default
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc yices

@@ -2,7 +2,7 @@
 module dma_window_check
   import bnp_pkg::*;
 #(
-    localparam int ADDR_W = AXI_ADDR_W - BEAT_SHIFT,
+    localparam int ADDR_W  = AXI_ADDR_W - BEAT_SHIFT,
     localparam int BURST_W = $clog2(AXI_MAX_BEATS),
     localparam int GHOST_W = 2 * ADDR_W + 1
 ) (
@@ -52,17 +52,17 @@ module dma_window_check
   end
 
   dma_window_inside u_ar (
-      .ghost   (ar_ghost),
-      .addr    (araddr[AXI_ADDR_W-1:BEAT_SHIFT]),
-      .beats_m1(arlen[BURST_W-1:0]),
-      .contained  (ar_contained)
+      .ghost    (ar_ghost),
+      .addr     (araddr[AXI_ADDR_W-1:BEAT_SHIFT]),
+      .beats_m1 (arlen[BURST_W-1:0]),
+      .contained(ar_contained)
   );
 
   dma_window_inside u_aw (
-      .ghost   (aw_ghost),
-      .addr    (awaddr[AXI_ADDR_W-1:BEAT_SHIFT]),
-      .beats_m1(awlen[BURST_W-1:0]),
-      .contained  (aw_contained)
+      .ghost    (aw_ghost),
+      .addr     (awaddr[AXI_ADDR_W-1:BEAT_SHIFT]),
+      .beats_m1 (awlen[BURST_W-1:0]),
+      .contained(aw_contained)
   );
 
   always_comb begin
@@ -73,6 +73,14 @@ module dma_window_check
     if (live && awvalid) begin
       a_aw_window : assert (aw_contained);
       a_aw_shape : assert ((awaddr[BEAT_SHIFT-1:0] == '0) && (32'(awlen) < AXI_MAX_BEATS));
+    end
+  end
+
+  // Not vacuous: a burst on each channel that a window of its direction admitted
+  always_comb begin
+    if (live) begin
+      c_ar_burst : cover (arvalid && ar_ghost[GHOST_W-1]);
+      c_aw_burst : cover (awvalid && aw_ghost[GHOST_W-1]);
     end
   end
 
