@@ -7,17 +7,21 @@
 [tasks]
 wdec prove
 mac prove
+mac_bmc bmc mac
 wdec_cover cover wdec
 mac_cover cover mac
 
 [options]
 prove: mode prove
 prove: depth 1
+bmc: mode bmc
+bmc: depth 15
 cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc bitwuzla
+~bmc: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
 wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
@@ -32,7 +36,19 @@ flatten
 wdec: cutpoint row_count_wdec_top/c:u_wdec.u_wgt_req.* row_count_wdec_top/c:u_wdec.u_bias_req.*
 wdec: cutpoint row_count_wdec_top/c:u_wdec.g_bank*
 wdec: cutpoint row_count_wdec_top/w:u_wdec.u_unpack.chk_error
-mac: cutpoint row_count_mac_top/c:u_mac.g_stream*
+# The MAC array's sums, biases, weights and offsets are free, so only the valid, row
+# end, tag and count logic of the array is left in the mac cone.
+mac: cutpoint row_count_mac_top/c:*u_mac.g_stream* row_count_mac_top/c:*u_mac.read_weight*
+mac: cutpoint row_count_mac_top/c:*u_mac.acc_keep row_count_mac_top/c:*u_mac.acc_add_*
+mac: cutpoint row_count_mac_top/c:*u_mac.s0.weight* row_count_mac_top/c:*u_mac.spare.weight*
+mac: cutpoint row_count_mac_top/c:*u_mac.s0.offset* row_count_mac_top/c:*u_mac.spare.offset*
+mac: cutpoint row_count_mac_top/c:*u_mac.s0.bias_* row_count_mac_top/c:*u_mac.spare.bias_*
+mac: cutpoint row_count_mac_top/c:*u_mac.stage*.bias_* row_count_mac_top/c:*u_mac.bias_?
+mac: cutpoint row_count_mac_top/c:*u_mac.hold.acc_* row_count_mac_top/c:u_mac.skid_sums
+mac: memory_map
+# The bounded check keeps the property's own assertions and drops the induction
+# invariants of the harness, which only slow it down.
+mac_bmc: chformal -assert -remove row_count_mac_top/c:* row_count_mac_top/c:u_rows.* %d
 opt_clean
 
 [files]

@@ -454,6 +454,43 @@ module row_count_mac_top
     end
   end
 
+  // Each read stage against the accumulate-stage counter: a group that does not start a
+  // row continues the next older group in flight, or the run already accumulating
+  for (genvar i = 0; i < PIPE_STAGES; i++) begin : g_stage_run
+    always_comb begin
+      if (rst_n && stage_valid[i]) begin
+        logic [TAG_W-1:0] older_tag;
+        row_meta_t older_meta;
+        logic older_eor;
+        logic [K_W-1:0] older_count;
+        logic [K_W-1:0] groups;
+        logic linked;
+        older_tag   = u_rows.run_tag;
+        older_meta  = u_rows.run_meta;
+        older_eor   = !u_rows.acc_open;
+        older_count = u_rows.acc_count;
+        for (int j = PIPE_STAGES - 1; j > i; j--) begin
+          if (stage_valid[j]) begin
+            older_tag   = stage_tag[j];
+            older_meta  = stage_meta[j];
+            older_eor   = stage_eor[j];
+            older_count = stage_count[j];
+          end
+        end
+        groups = groups_of(fields[stage_tag[i]], stage_meta[i]);
+        linked = tag_held(stage_tag[i]) && (stage_meta[i].tag == stage_tag[i]);
+        linked &= (stage_count[i] != '0) && (stage_count[i] <= groups);
+        linked &= (stage_sor[i] == (stage_count[i] == K_W'(1)));
+        linked &= (stage_eor[i] == (stage_count[i] == groups));
+        if (!stage_sor[i]) begin
+          linked &= !older_eor && (older_tag == stage_tag[i]) && (older_meta == stage_meta[i]);
+          linked &= (older_count + 1'b1 == stage_count[i]);
+        end
+        a_stage_run : assert (linked);
+      end
+    end
+  end
+
   // Skid rows, and a row credit for every row past its last read
   always_comb begin
     if (rst_n) begin
