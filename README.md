@@ -235,25 +235,49 @@ simulation. A proof that does not close, or runs past `FORMAL_LIMIT`, fails the 
 | `sched_wait` | a tenant that becomes a candidate without debt waits for at most the one step already picked and then one step of each other tenant | k-induction, smtbmc with bitwuzla | proved, k = 14 |
 | `dma_window` | every burst presented on AR or AW lies inside one of its tenant's windows enabled for its direction, as the window stood when the burst was checked, within one 4 KB page and at most 16 beats; window registers, client requests, cuts, resets and the AXI slave are free | k-induction, smtbmc with yices | proved, k = 4 |
 | `row_count_wdec` | every group the weight decoder hands to the MAC array carries a live step's tag and phase, rows come in the step's order without interleaving inside a row, a row starts exactly when none of its step is open and holds exactly K / LANES groups with the row end on the last, and a step reported OK has handed over its last group | k-induction, smtbmc with bitwuzla | proved, k = 1 |
-| `row_count_mac` | under exactly those group rules, assumed, every row the MAC array accumulates holds K / LANES groups of one row, and a step's rows leave the array once each, in order, all before its OK | k-induction, smtbmc with bitwuzla | not closed (see known issues) |
+| `row_count_mac` | under exactly those group rules, assumed, every row the MAC array accumulates holds K / LANES groups of one row, and a step's rows leave the array once each, in order, all before its OK | k-induction, smtbmc with bitwuzla; bounded check `row_count_mac_bmc`, abc bmc3 | not closed (see known issues); bounded check holds to depth 15 |
 | `host_windows` | the windows the DMA unit reads always equal a model of the register map built from the AXI4-Lite writes the slave accepted, merged under WSTRB and taking effect two cycles after the register block receives them; a write answered SLVERR changes no window; block reset restores the reset values, and a tenant reset keeps them; AXI4-Lite inputs are free | k-induction, smtbmc with yices | proved, k = 4 |
 
 The row-count proof is cut in two at the weight group interface. The decoder half
 asserts the interface rules of `row_count_groups.sv`, and the MAC array half assumes
-the same module, so together they give the end-to-end property once both close.
+the same module, so together they give the end-to-end property once both close. In the
+MAC array half the sums, biases, weights and operand offsets are cut points with free
+values, and the skid rows' metadata is mapped to flops, so the cone holds only the
+valid, row end, tag and count logic. Its harness ties every group and row in flight,
+stage by stage, to the counters of the checker. The induction step at k = 1 is still
+undecided at `FORMAL_LIMIT` with bitwuzla or yices, and so is PDR. Until it closes,
+`row_count_mac_bmc` checks the property's own assertions from reset to depth 15, which
+takes in the first step reported OK (step 13 in the cover trace) and a row leaving
+while a killed step drains (step 10). A bounded result is not a proof, so `make formal`
+reports this task as undecided.
 
 The induction of the scheduler proofs needs invariants that tie the tag table, frames
 done and the slot states to the bookkeeping of the checker, and that bound every finish
 tag against the virtual time during a wait. The DMA proof needs the queued bursts to
 agree with the queue pointers and to lie inside a recorded copy of the window that
-admitted them.
+admitted them. The host window proof and the host interface checker share one model
+of the register map (`bnp_host_window_model`), and the proof ties its queues and
+stages to those of the slave and the register block.
 
-The scheduler, host window and row-count proofs have cover tasks, which show that the
-harness reaches the behaviour the property is about (for the scheduler a first
-dispatch, a step of the upper layer and a later frame within 32 steps), so those proofs
-are not vacuous. The DMA proof has none. On the current RTL `make
-formal` took 24 minutes with three tasks at a time: five proved, five covers reached,
-and `row_count_mac` failed at the 1,200 s limit as listed.
+Every proof has a cover task, which shows that the harness reaches the behaviour the
+property is about, so the proofs are not vacuous. For the scheduler these are a first
+dispatch, a step of the upper layer and a later frame within 32 steps, and for the DMA
+a burst on AR and one on AW, each admitted by a window enabled for its direction.
+
+Each task runs on one core (`sby -j 1`), as `make formal` runs it. The times below
+were taken one task at a time with `FORMAL_LIMIT` at 1,200 s. The scheduler proofs and
+`row_count_wdec` are not in the table yet, as they have not been timed this way.
+
+| task | result | time (s) |
+|---|---|---|
+| `dma_window_prove` | proved, k = 4 | 680 |
+| `dma_window_cover` | both covers reached (steps 6 and 7) | 28 |
+| `row_count_wdec_cover` | both covers reached (steps 8 and 15) | 160 |
+| `row_count_mac` | undecided at the limit | 1,200 |
+| `row_count_mac_bmc` | bounded, depth 15, no failure | 251 |
+| `row_count_mac_cover` | both covers reached (steps 10 and 13) | 40 |
+| `host_windows_prove` | proved, k = 4 | 132 |
+| `host_windows_cover` | all four covers reached (step 5) | 45 |
 
 ## Coverage
 
@@ -389,9 +413,10 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
   case and covers, but its induction step at k = 1 is still undecided when
-  `FORMAL_LIMIT` (1,200 s) runs out, so `make formal` reports it as failed. The
-  single proof it replaced failed its induction step at depth 4. The end-to-end
-  property runs as SVA in every simulation.
+  `FORMAL_LIMIT` (1,200 s) runs out, with the data registers cut out of its cone and
+  with bitwuzla, yices or PDR, so `make formal` reports it as failed. The bounded
+  check `row_count_mac_bmc` holds to depth 15. The single proof it replaced failed its
+  induction step at depth 4. The end-to-end property runs as SVA in every simulation.
 - The scheduler's wait bound is proved in the newcomer form of the specification, for
   a tenant that becomes a candidate without debt. A tenant that returns with debt can
   wait longer, as the scheduling rules allow (the next item), and the monitor's bound
