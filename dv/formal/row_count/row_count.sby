@@ -29,7 +29,7 @@ wdec: prep -top row_count_wdec_top
 mac: read_slang -D BNP_FORMAL --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv
 mac: prep -top row_count_mac_top
 flatten
-# The request issuers and the weight RAM get free outputs, so which beat is kept or
+# The request issuers, the weight RAM and the bias RAM get free outputs, so which beat is kept or
 # faulted and what a buffered beat holds are left free. The group check result is free
 # as well, because a beat's contents are free anyway. The stream multipliers give free
 # sums.
