@@ -21,8 +21,8 @@ export DESIGN_NAME = bnp_$(BNP_UNIT)
 export DESIGN_NICKNAME = bnp_$(BNP_UNIT)
 export VERILOG_DEFINES = -DBNP_FORMAL -DBNP_ASAP7_MACROS
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
-# The job fetcher's layer table is 8 deep at the proof size, below the smallest macro,
-# and its 6,736 bits go to flops.
+# An array below the smallest macro depth stays in flops at the proof size, up to
+# 8,192 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
 # The scheduler and the DMA unit have over 6,000 pins, more than a die sized by
 # utilization has places for at the default spacing of two tracks.
