@@ -291,8 +291,9 @@ stage by stage, to the counters of the checker. The induction step at k = 1 is s
 undecided at `FORMAL_LIMIT` with bitwuzla or yices, and so is PDR. Until it closes,
 `row_count_mac_bmc` checks the property's own assertions from reset to depth 15, which
 takes in the first step reported OK (step 13 in the cover trace) and a row leaving
-while a killed step drains (step 10). A bounded result is not a proof, so `make formal`
-reports this task as undecided.
+while a killed step drains (step 10). `make formal` reports this task as a bounded
+check that held, never as a proof, and fails it on a counterexample, while the prove
+task `row_count_mac` stays a listed failure.
 
 The induction of the scheduler proofs needs invariants that tie the tag table, frames
 done and the slot states to the bookkeeping of the checker, and that bound every finish
