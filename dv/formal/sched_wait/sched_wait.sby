@@ -9,6 +9,9 @@ prove: depth 14
 cover: mode cover
 cover: depth 32
 multiclock off
+# Cover traces go to VCD through Yosys sim from the witness file. Dumping the VCD from
+# the solver took over ten minutes per trace on this harness.
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
