@@ -241,12 +241,12 @@ a job posted during the reset) goes out at once.
 | GRU rows of two, four and eight groups (K = 32, 64, 128), full size, 16 frames of 768 rows, 64-cycle latency, doorbell to interrupt against array cycles charged | 84,899 for 49,152, 84,931 for 49,152, 115,699 for 98,304 | none stated | `make formats-full` |
 | dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of 512 rows with K = 256, one frame of 64 streams, full size, bit-exact | 273,147 cycles doorbell to interrupt for 270,336 array cycles | none stated | `make largest-matrix` |
 | random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
-| mutation testing, first set of 30 deliberate test bugs (six rows redrawn after their lines were removed) | 27 killed (m34 by a state test added later), 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
-| mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable | 26 killed (m54 by `addr_carry`, added later), 2 waived as equivalent (m42, m60), 2 survivors listed as known issues (m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants MUTANTS=...` |
+| mutation testing, first set of 30 deliberate test bugs (seven rows redrawn after their lines were removed), one pass on the current RTL | 27 killed, 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
+| mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable, one pass on the current RTL | 26 killed, 2 waived as equivalent (m42, m60), 2 survivors listed as known issues (m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants` |
 | proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half not closed within 1,200 s | full proofs | `make formal` |
 | line coverage per unit, `make test` suite | lines, from a run on an earlier RTL and suite: every unit at 93.6% or more (state lowest, without its own unit test's data); bins, test by test: all 127 hit, the last four by `client_stalls` alone; no merged run on the current RTL and suite | 90% of each unit's lines, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
-| full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record | no negative slack | `make synth` |
+| full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | no negative slack | `make synth` |
 | layout, each unit at the proof size, 2,500 ps, WC and BC | 4 of 11 units routed (opbuf, mac, state, contain): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 7 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
 
 ## Mutation testing
@@ -261,7 +261,23 @@ or a time-out does not. At most two rows per set are waived as equivalent
 ports). In the second set, five rows (m41, m45, m46, m48, m59) survived their first
 killer and were then killed by another existing test, to which the row was changed
 after the run. m54 survived `formats` and is killed by `addr_carry`, a test written
-for it later. The whole table has not been run again in one pass since.
+for it later.
+
+The whole table was run once on the current RTL, every row against its test as listed.
+Four rows whose lines had moved with the changes to the weight decoder, activation and
+DMA units were pointed at their new lines first (m16, m24 and m31 with the same fault on
+the same code, m61 rewritten for the new saturation code). m11 found its line gone
+(the layer choice of the scheduler board became a generic tree in an earlier change),
+so it left the table, and m66 was drawn for the scheduler in its place. Both sets then
+kill every row that is not waived or listed:
+
+| set | killed | waived as equivalent | survivors listed |
+|---|---|---|---|
+| first (m01 to m35, and m66 for m11) | 27 | m08, m33 | m03 |
+| second (m36 to m65) | 26 | m42, m60 | m57, m58 |
+
+The unit-test rows took 13 minutes with two at a time, and the 25 top-level rows 42
+minutes, on the shared build machine.
 
 ## Proofs
 
@@ -389,9 +405,11 @@ ASAP7, one module at a time, and `syn/report` then times the netlist with OpenST
 2,500 ps at the WC corner. Resets are excluded from that timing, because they are not
 buffered before placement. No wire load is applied before placement, so the slack is
 optimistic by the wires. The mapping took 81 minutes on four cores, and the flow found
-no latch, loop, unmapped cell or net with two drivers. The run was made on the
-current RTL except for one later change, the scheduler board's choice among layers,
-which became a generic tree that pairs the eight layers as before.
+no latch, loop, unmapped cell or net with two drivers. The run predates later changes
+to the scheduler (the board's choice among layers as a generic tree, the rweight check
+at dispatch and the finish-tag rule) and to the job fetcher, weight decoder,
+activation, cell and DMA units (see Layout), so the figures of those units are of the
+older RTL, and `make synth` has not been run on the current one.
 
 | unit | cells | area (um2) |
 |---|---|---|
@@ -413,25 +431,46 @@ Every path meets setup, with the worst at 1,654 ps.
 
 ## Layout
 
-The pnr build (4 lanes by 8 streams) maps to 1,068,906 cells, because only the row
-engine shrinks in it and every per-tenant table keeps its 16 tenants. That is far past
-the 40,000 cells the flow takes as one block, so `make pnr` lays out each unit on its
-own at the proof size of the package (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers,
-2 frames). Every unit is run from the one `syn/config.mk` (with `BNP_UNIT` naming the
-unit) and `syn/constraint.sdc`. A unit's interface ports become plain ports of the
-block (`read_slang --allow-toplevel-iface-ports`), and every input and output gets its
-own minimum and maximum delay against the one clock at 2,500 ps. At the proof size the
-RAM wrapper keeps arrays below the smallest macro depth in flops, which only the job
-fetcher's layer table needs. The scheduler and the DMA unit place their pins one track
-apart, because their 6,799 and 6,159 pins do not fit a die sized by utilization at two.
-`syn/report --pnr` reads each routed unit at the WC and BC corners.
+The pnr build (4 lanes by 8 streams) maps to about a million cells, because only the
+row engine shrinks in it and every per-tenant table keeps its 16 tenants. That is far
+past the 40,000 cells the flow takes as one block, so `make pnr` lays out each unit on
+its own at the proof size of the package (2 lanes, 2 streams, 2 tenants, 2 slots, 2
+layers, 2 frames). Every unit is run from the one `syn/config.mk` (with `BNP_UNIT`
+naming the unit) and `syn/constraint.sdc`. A unit's interface ports become plain ports
+of the block (`read_slang --allow-toplevel-iface-ports`), and every input and output
+gets its own minimum and maximum delay against the one clock at 2,500 ps. The job
+fetcher's layer table and the weight decoder's bias buffer are shallower than the
+smallest macro at the proof size, so their RAMs are padded to its depth (64) and are
+macros there as in the full build. The scheduler and the DMA unit place their pins one
+track apart, because their 6,799 and 6,159 pins do not fit a die sized by utilization
+at two. `syn/report --pnr` reads each routed unit at the WC and BC corners.
 
-The layout run on the current RTL did not finish. Detailed routing of one of these small
-units took 40 minutes to over an hour here and 4 to 7 GB. With several routers and
-simulation builds sharing the 23 GB build machine, the kernel ended the routers of five
-units for memory. Four of them were run again to the end, and the second run of
-host_if had not finished. The units that were routed have the same RTL as the current
-one.
+Five units were over 40,000 cells at the proof size. Their RTL now keeps what a chip
+would keep in RAM in macros and shares what one copy serves at the specified rate:
+
+- job fetcher: the layer table in two macro RAMs written once per layer, and narrow
+  fields only through the layer pipeline.
+- weight decoder: the bias buffer in a macro RAM read ahead into two beat registers, and
+  a weight beat queue that reorders slot numbers in place of 512-bit beats.
+- activation and cell units: output requantizers sized to their 16-bit inputs, and the
+  output scale read from the step queue by tag in place of being carried through every
+  stage. Each stream lane of the activation unit is its own module (`bnp_act_lane`).
+- DMA unit: one window check shared by the five read clients (the weight stream first)
+  and one by the two write clients, in place of a copy in each of the seven splitters,
+  and a two-entry write skid.
+
+The sizes below for those units are Yosys estimates on the new RTL, scaled by the ratio
+of the flow's count to the same estimate on the old RTL; the flow's own count replaces
+each when its unit is laid out. The activation unit (about 51,800) and the DMA unit
+(about 57,800) stay above 40,000 by nature, because their remaining cells are the
+arithmetic of one row per cycle and the 512-bit data paths and queues of seven
+clients. They are to be laid out as sub-blocks from the same config: the activation
+unit as its lane (`BNP_UNIT=act_lane`, about 24,200 cells) and the rest, and the DMA
+unit as its write feed (`dma_wfeed`, about 9,800), its write port (`dma_wrport`, about
+6,900 and six macros) and the rest (about 34,000). That split is not made yet.
+
+Detailed routing of one of these units takes 40 minutes to two hours here and 4 to 7
+GB, so the units are run one at a time.
 
 | unit | cells | pins | result |
 |---|---|---|---|
@@ -440,15 +479,12 @@ one.
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
 | contain | 11,744 | 219 | routed: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
 | host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
-| sched | 22,004 | 6,799 | placed, clock tree built and globally routed, on the scheduler before its last change; detailed routing stopped to free memory |
-| cell | 40,780 | 1,018 | placed and clock tree built; stopped during global routing to free memory |
-| wdec | 42,432 | 2,081 | synthesized; stopped during global placement |
-| act | 58,276 | 1,028 | synthesized; stopped after global placement |
-| job_fetch | 59,081 | 2,359 | synthesized only |
-| dma | 75,619 | 6,159 | synthesized only |
-
-Even at the proof size five units stay above 40,000 cells. They will need the machine
-to themselves, one router at a time, or a split into their own sub-blocks.
+| sched | 22,004 | 6,799 | SCHED_RESULT |
+| job_fetch | about 19,800 (estimate) | 2,359 | not laid out on the new RTL |
+| wdec | about 25,000 (estimate) | 2,081 | not laid out on the new RTL |
+| cell | about 34,500 (estimate) | 1,018 | not laid out on the new RTL |
+| act | about 51,800 (estimate) | 1,028 | to be laid out as sub-blocks; not laid out |
+| dma | about 57,800 (estimate) | 6,159 | to be laid out as sub-blocks; not laid out |
 
 ## Known issues
 
