@@ -491,9 +491,12 @@ GB, so the units are run one at a time.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- The layout is not finished (see Layout): four units are routed with every check
-  met, and seven are not, so `make pnr` has not passed and the block has no release
-  name yet.
+- The block is not released. The layout is not finished (see Layout): five units are
+  routed with every check met and six are not, the activation and DMA units are still
+  to be split into sub-blocks, and `make synth` and `make gate` have not been run on the
+  current RTL, so `make pnr` has not passed and the block has no release name yet.
+- `make ci` has not been timed as a whole on two cores. From its pieces it is expected
+  to take more than the 90 minutes asked of it there (see Build and test).
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
   case and covers, but its induction step at k = 1 is still undecided when
