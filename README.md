@@ -244,7 +244,7 @@ a job posted during the reset) goes out at once.
 | mutation testing, first set of 30 deliberate test bugs (seven rows redrawn after their lines were removed), one pass on the current RTL | 27 killed, 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
 | mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable, one pass on the current RTL | 26 killed, 2 waived as equivalent (m42, m60), 2 survivors listed as known issues (m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants` |
 | proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half not closed within 1,200 s | full proofs | `make formal` |
-| line coverage per unit, `make test` suite | lines, from a run on an earlier RTL and suite: every unit at 93.6% or more (state lowest, without its own unit test's data); bins, test by test: all 127 hit, the last four by `client_stalls` alone; no merged run on the current RTL and suite | 90% of each unit's lines, every bin | `make coverage` |
+| line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit | 90% of each unit's lines and branches, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | no negative slack | `make synth` |
 | layout, each unit at the proof size, 2,500 ps, WC and BC | 4 of 11 units routed (opbuf, mac, state, contain): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 7 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
@@ -353,39 +353,41 @@ as known: `coverage-<unit> FILE:LINES reason` names uncovered lines of the unit,
 excuse a unit below 90% only when counting them would lift it to 90%, and
 `coverage-bin NAME reason` names a bin.
 
-The figures below are from a run made before the covergroups, the tests that hit
-them and the state test's fix were added. Since then the scheduler has changed (the
-rweight check at dispatch and the finish-tag rule) and the tests `step_phases`,
-`desc_fields`, `addr_carry` and `client_stalls` have been added, so the table does not
-describe the current RTL and suite. The state unit test failed in that run (an ordering
-race in its testbench, since fixed), so the state figure lacks that test's lines. The
-only lines excluded from coverage are three `default` arms that the state encodings
-cannot reach (job fetcher, weight request issuer, weight unpacker), marked later. No
-whole run of the target on the current RTL and suite has been made, so no bin count of
-one merged run is recorded. The bins were checked test by test: 123 of 127 were hit by
-the earlier tests, and `client_stalls`, run alone with coverage, hits the other four.
-It reaches the descriptor-read stall by back-pressure (AR held low, then four layer
-tables that each straddle a 4 KB page), and the bias-read, state-write and
-completion-write stalls only through the request hold of a memory-side reset. A
-completion write cannot be stalled by back-pressure, because at most four one-beat
-records are in flight against the DMA's queues.
+The figures below are from one whole run of `make coverage` on the current RTL and
+suite, made as part of `make ci`: all 43 tests passed, and the data of every test was
+merged. Lines count Verilator's block points and branches its branch points, in the RTL
+of each unit (the bound checkers and their models are not counted). Every line of
+every unit is hit, and all 128 bins of the merged data are hit. The only exclusions
+are three `default` arms that the state encodings cannot reach (job fetcher, weight
+request issuer, weight unpacker), marked `coverage_off`. The nine branches not hit are
+listed in `dv/known_issues.txt`, each with its reason: six are early returns of
+functions, which Verilator 5.052 never counts, one is the activation function's clamp
+for an input that its users saturate away, one is the saturation of the wait
+monitor's cycle count, and one the accumulator saturation of the MAC array.
 
-| unit | lines hit | % |
-|---|---|---|
-| host_if | 417 / 417 | 100.0 |
-| job_fetch | 543 / 544 | 99.8 |
-| sched | 436 / 440 | 99.1 |
-| dma | 462 / 462 | 100.0 |
-| wdec | 392 / 394 | 99.5 |
-| opbuf | 195 / 198 | 98.5 |
-| mac | 144 / 144 | 100.0 |
-| act | 498 / 498 | 100.0 |
-| cell | 192 / 192 | 100.0 |
-| state | 383 / 409 | 93.6 |
-| contain | 146 / 146 | 100.0 |
-| shared files | 56 / 56 | 100.0 |
+| unit | lines hit | % | branches hit | % |
+|---|---|---|---|---|
+| host_if | 172 / 172 | 100.0 | 162 / 162 | 100.0 |
+| job_fetch | 320 / 320 | 100.0 | 164 / 166 | 98.8 |
+| sched | 211 / 211 | 100.0 | 105 / 110 | 95.5 |
+| dma | 255 / 255 | 100.0 | 162 / 162 | 100.0 |
+| wdec | 213 / 213 | 100.0 | 132 / 132 | 100.0 |
+| opbuf | 85 / 85 | 100.0 | 64 / 64 | 100.0 |
+| mac | 75 / 75 | 100.0 | 45 / 46 | 97.8 |
+| act | 384 / 384 | 100.0 | 101 / 102 | 99.0 |
+| cell | 93 / 93 | 100.0 | 78 / 78 | 100.0 |
+| state | 158 / 158 | 100.0 | 160 / 160 | 100.0 |
+| contain | 83 / 83 | 100.0 | 38 / 38 | 100.0 |
+| shared files | 15 / 15 | 100.0 | 24 / 24 | 100.0 |
 
-That run took 73 minutes on two cores of a loaded machine.
+The run took 45 minutes for the two coverage benches (processor time 48 and 42
+minutes, built side by side) and 15 minutes more for the tests, on seven cores of the
+build machine shared with a layout run and a mutation run. The bins include the four
+DMA client stalls, which `client_stalls` reaches: the descriptor-read stall by
+back-pressure (AR held low, then four layer tables that each straddle a 4 KB page),
+and the bias-read, state-write and completion-write stalls only through the request
+hold of a memory-side reset. A completion write cannot be stalled by back-pressure,
+because at most four one-beat records are in flight against the DMA's queues.
 
 ## Gate-level run
 
