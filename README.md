@@ -93,35 +93,30 @@ fail in `make test`, or the reverse.
 | `make gate-rtl` | the same gate-level bench on the RTL in Verilator |
 
 CI has to finish within 90 minutes on a two-core machine, and is stopped at 120.
-`make ci` has not been timed as a whole on two cores yet. Its pieces were measured under
-`taskset` on two cores of the eight-core build machine while it was shared with a layout
-run and several simulation builds, at a load of 15 to 19 and with the memory full, so
-every figure below is pessimistic:
+`make ci` has not been timed as a whole on two cores. Its last whole run took 74 minutes
+on seven cores of the eight-core build machine, shared with a layout run and a mutation
+run, and used 159 minutes of processor time:
 
-| piece | wall time on two shared cores |
-|---|---|
-| `make lint` | 19 s |
-| `make elab` | 237 s |
-| `make coverage`, bench builds | the pnr-size bench not finished after 51 minutes (about 30 minutes of processor time) with the full-size bench beside it, which the kernel ended for memory at 3.4 GB |
-| `make coverage`, whole suite | not timed; 73 minutes in an older run, before four of today's tests were added |
-| `make formal-ci` without the DMA and host window proofs, one proof at a time | 36 minutes (19 minutes of processor time): `row_count_wdec` 96 s, its cover 80 s, `row_count_mac` cover 21 s, `sched_board` 21 s, `sched_wait` 198 s, its cover 226 s, `row_count_mac` stopped at 300 s as listed, `sched_board` cover stopped at 1,200 s |
+| piece | wall time | processor time |
+|---|---|---|
+| `make lint` and `make elab`, side by side | 4 minutes | 5 minutes |
+| the two coverage benches, side by side | 44 minutes | 48 and 42 minutes |
+| the tests of the suite, seven at a time | 15 minutes | 36 minutes, unit test builds included |
+| `make formal-ci`, two proofs at a time | 18 minutes | 36 minutes |
 
-So lint, elaboration and the suite alone take about 77 minutes, and the proofs at two at
-a time would need about another 20 minutes, bounded below by the `sched_board` cover, which
-puts `make ci` past 90 minutes on this machine. Note that the `sched_board` cover, which
-has closed within `FORMAL_LIMIT` on a quieter machine, ran out of it here and failed.
+On two cores that is at least 80 minutes even with both cores busy throughout, so
+`make ci` is expected to take about the 90 minutes there or more, under the hard limit of
+120. The two benches are most of it. Verilator groups each bench's classes into as
+many C++ files as it has build jobs, and with one job each (two tests at a time on two
+cores) each bench becomes one file of about 77 MB that one compiler process builds
+alone. `dv/run_tests` prints every test's wall and processor seconds in its closing
+lines, and those of the shared bench builds. Unit tests are built at gcc `-O1` in place
+of Verilator's `-Os`: the DMA unit test with coverage then took 80 s to build and run on
+two cores, against 111 s at `-Os` and 104 s at `-O0`, whose simulation is eight times
+slower. The benches are still built at `-Os`.
 
-With one test per core, both benches are built side by side at `-j 1`, and Verilator
-then writes each as one C++ file (77 MB for the pnr-size bench). `dv/run_tests` prints
-every test's wall and processor seconds in its closing lines, and those of the shared
-bench builds, so the next whole run gives the order and cost of each test. Unit tests
-are built at gcc `-O1` in place of Verilator's `-Os`: the DMA unit test with coverage
-then took 80 s to build and run on two cores, against 111 s at `-Os` and 104 s at
-`-O0`, whose simulation is eight times slower. The benches are still built at `-Os`,
-because neither level finished building here.
-
-The mutants are not in CI, because `make ci` already needs more than the 90 minutes on
-this machine. Rows on small unit tests are cheap: `make mutants MUTANTS="m04 m05 m46 m48"`
+The mutants are not in CI, because `make ci` already needs about the 90 minutes on two
+cores. Rows on small unit tests are cheap: `make mutants MUTANTS="m04 m05 m46 m48"`
 (the contain and step queue unit tests, each built once unmutated and once per row)
 took 103 s on two shared cores and killed all four. A row on a top-level test needs a
 build of the bench cut down to that test.
@@ -324,20 +319,27 @@ property is about, so the proofs are not vacuous. For the scheduler these are a 
 dispatch, a step of the upper layer and a later frame within 32 steps, and for the DMA
 a burst on AR and one on AW, each admitted by a window enabled for its direction.
 
-Each task runs on one core (`sby -j 1`), as `make formal` runs it. The times below
-were taken one task at a time with `FORMAL_LIMIT` at 1,200 s. The scheduler proofs and
-`row_count_wdec` are not in the table yet, as they have not been timed this way.
+Each task runs on one core (`sby -j 1`). The times below are from the last run of
+`make formal-ci`, two tasks at a time on the shared build machine, where the listed
+`row_count_mac` gets 300 s in place of `FORMAL_LIMIT`. The scheduler proofs write
+their trace files to VCD through Yosys `sim` from the witness file (`vcd_sim`), because
+the solver's own VCD dump took over ten minutes per cover trace of that harness.
 
 | task | result | time (s) |
 |---|---|---|
-| `dma_window_prove` | proved, k = 4 | 680 |
-| `dma_window_cover` | both covers reached (steps 6 and 7) | 28 |
-| `row_count_wdec_cover` | both covers reached (steps 8 and 15) | 160 |
-| `row_count_mac` | undecided at the limit | 1,200 |
-| `row_count_mac_bmc` | bounded, depth 15, no failure | 251 |
-| `row_count_mac_cover` | both covers reached (steps 10 and 13) | 40 |
-| `host_windows_prove` | proved, k = 4 | 132 |
-| `host_windows_cover` | all four covers reached (step 5) | 45 |
+| `sched_board_prove` | proved, k = 12 | 31 |
+| `sched_board_cover` | all three covers reached | 279 |
+| `sched_wait_prove` | proved, k = 14 | 102 |
+| `sched_wait_cover` | all covers reached | 137 |
+| `dma_window_prove` | proved, k = 4 | 391 |
+| `dma_window_cover` | both covers reached (steps 6 and 7) | 17 |
+| `row_count_wdec` | proved, k = 1 | 129 |
+| `row_count_wdec_cover` | both covers reached | 192 |
+| `row_count_mac` | undecided at the limit (1,200 s in `make formal`, 300 s here) | 300 |
+| `row_count_mac_bmc` | bounded, depth 15, no failure | 428 |
+| `row_count_mac_cover` | both covers reached (steps 10 and 13) | 32 |
+| `host_windows_prove` | proved, k = 4 | 85 |
+| `host_windows_cover` | all four covers reached (step 5) | 36 |
 
 ## Coverage
 
@@ -497,8 +499,9 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
   routed with every check met and six are not, the activation and DMA units are still
   to be split into sub-blocks, and `make synth` and `make gate` have not been run on the
   current RTL, so `make pnr` has not passed and the block has no release name yet.
-- `make ci` has not been timed as a whole on two cores. From its pieces it is expected
-  to take more than the 90 minutes asked of it there (see Build and test).
+- `make ci` has not been timed as a whole on two cores. From the processor time of its
+  last run (159 minutes) it is expected to take about the 90 minutes asked of it there,
+  or more (see Build and test).
 - The proof that every row consumes exactly K nonzeros is closed only for its weight
   decoder half (`row_count_wdec`). The MAC array half (`row_count_mac`) has its base
   case and covers, but its induction step at k = 1 is still undecided when
