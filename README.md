@@ -219,8 +219,8 @@ a job posted during the reset) goes out at once.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,593 cycles | at most 80,000 | `make test-ref_step` |
-| back-to-back reference steps | 75,047 cycles per step, 1,319 array stall cycles per step | none stated | `make test-bandwidth` |
+| reference projected-LSTM layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure, bit-exact | 77,543 cycles | at most 80,000 | `make test-ref_step` |
+| back-to-back reference steps | 75,061 cycles per step, 1,333 array stall cycles per step | none stated | `make test-bandwidth` |
 | fair shares, four backlogged tenants 8:4:2:2, every 200,000-cycle window after warm-up | worst error 1.1 points | within 3 points | `make test-fairness` |
 | newcomer wait with four backlogged tenants | 2 steps of others | at most one step per other tenant | `make test-fairness` |
 | waits of two tenants beside a faulting one, steps of each other tenant in one wait | at most 2 steps of 1,152 cycles while a tenant with 2,048-cycle steps waits, otherwise 1 | at most one step per other tenant (see known issues) | `make test-isolation` |
@@ -238,7 +238,7 @@ a job posted during the reset) goes out at once.
 | random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, every layer type and format, faults on one tenant in some seeds | 53 passed, none failed | none stated | `make regress` |
 | mutation testing, first set of 30 deliberate test bugs (seven rows redrawn after their lines were removed), one pass on the current RTL | 27 killed, 2 waived as equivalent (m08, m33), 1 survivor listed as a known issue (m03) | every survivor tested, waived or listed | `make mutants` |
 | mutation testing, second set of 30 (m36 to m65), top-level tests as killers where reasonable, one pass on the current RTL | 26 killed, 2 waived as equivalent (m42, m60), 2 survivors listed as known issues (m57 and m58, which are equivalent but past the two waivers) | every survivor tested, waived or listed | `make mutants` |
-| proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half not closed within 1,200 s | full proofs | `make formal` |
+| proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half not closed within 1,200 s, a bounded check of it holds to depth 15 | full proofs | `make formal` |
 | line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit | 90% of each unit's lines and branches, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | no negative slack | `make synth` |
