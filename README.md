@@ -128,7 +128,9 @@ its dependency board becomes one C++ function that gcc takes over ten minutes to
 optimize.
 
 `rtl/full.f` and `rtl/pnr.f` are the file lists of the two builds, `rtl/sva.f` the
-bound checkers used in simulation. Test data comes from the compressor in
+bound checkers used in simulation. `dv/common` holds what every bench compiles,
+among it `bnp_arith_pkg`, the one testbench copy of the engine's rounding, saturation
+and activation functions, which the reference model and the unit benches import. Test data comes from the compressor in
 `dv/compress`, which prunes, quantizes and packs weights and also holds a second,
 independent integer model of the arithmetic. The directed cases of `dv/top/formats` and
 the accuracy stacks are written by `dv/compress/bnp_cases_formats.py`.
