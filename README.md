@@ -244,7 +244,7 @@ a job posted during the reset) goes out at once.
 | line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit | 90% of each unit's lines and branches, every bin | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s | pass | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | no negative slack | `make synth` |
-| layout, each unit at the proof size, 2,500 ps, WC and BC | 4 of 11 units routed (opbuf, mac, state, contain): worst setup WNS +827.3 ps (state, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; the other 7 not finished (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
+| layout, each unit at the proof size, 2,500 ps, WC and BC | 6 of 11 units routed (opbuf, mac, state, contain, host_if, sched): worst setup WNS +413.5 ps (sched, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; job_fetch, wdec and cell not laid out on their new RTL, act and dma still to be split into sub-blocks (see Layout) | every unit routed, no DRC violation, no negative setup or hold slack at either corner | `make pnr` |
 
 ## Mutation testing
 
@@ -485,7 +485,7 @@ GB, so the units are run one at a time.
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
 | contain | 11,744 | 219 | routed: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
 | host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
-| sched | 22,004 | 6,799 | SCHED_RESULT |
+| sched | 22,004 | 6,799 | routed: setup WNS +413.5 ps (WC), +724.6 ps (BC); hold WNS +51.0 ps (WC), +24.7 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,543 um2 at 41% |
 | job_fetch | about 19,800 (estimate) | 2,359 | not laid out on the new RTL |
 | wdec | about 25,000 (estimate) | 2,081 | not laid out on the new RTL |
 | cell | about 34,500 (estimate) | 1,018 | not laid out on the new RTL |
@@ -497,8 +497,8 @@ GB, so the units are run one at a time.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- The block is not released. The layout is not finished (see Layout): five units are
-  routed with every check met and six are not, the activation and DMA units are still
+- The block is not released. The layout is not finished (see Layout): six units are
+  routed with every check met and five are not, the activation and DMA units are still
   to be split into sub-blocks, and `make synth` and `make gate` have not been run on the
   current RTL, so `make pnr` has not passed and the block has no release name yet.
 - `make ci` has not been timed as a whole on two cores. From the processor time of its
