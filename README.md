@@ -485,7 +485,7 @@ GB, so the units are run one at a time.
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
 | contain | 11,744 | 219 | routed: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
 | host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
-| sched | 22,004 | 6,799 | routed: setup WNS +413.5 ps (WC), +724.6 ps (BC); hold WNS +51.0 ps (WC), +24.7 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,543 um2 at 41% |
+| sched | 23,063 | 6,799 | routed: setup WNS +413.5 ps (WC), +724.6 ps (BC); hold WNS +51.0 ps (WC), +24.7 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,543 um2 at 41% |
 | job_fetch | about 19,800 (estimate) | 2,359 | not laid out on the new RTL |
 | wdec | about 25,000 (estimate) | 2,081 | not laid out on the new RTL |
 | cell | about 34,500 (estimate) | 1,018 | not laid out on the new RTL |
