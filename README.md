@@ -359,7 +359,9 @@ excuse a unit below 90% only when counting them would lift it to 90%, and
 
 The figures below are from one whole run of `make coverage` on the current RTL and
 suite, made as part of `make ci`: all 43 tests passed, and the data of every test was
-merged. Lines count Verilator's block points and branches its branch points, in the RTL
+merged. In that run the report itself failed, because it took the new window register
+model of the checkers for RTL outside the file lists. It now leaves out every file of
+`rtl/sva.f`, and the figures are from the report run again on the same data. Lines count Verilator's block points and branches its branch points, in the RTL
 of each unit (the bound checkers and their models are not counted). Every line of
 every unit is hit, and all 128 bins of the merged data are hit. The only exclusions
 are three `default` arms that the state encodings cannot reach (job fetcher, weight
