@@ -285,7 +285,7 @@ run of the row's own target on it. A miss is marked as one in the result.
 | line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit; three unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) on the gate bench's own register script | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s; earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | the full size synthesized and timed at one clock near 400 MHz, failing paths fixed in the RTL (Requirements, Verification and sign-off) | `make synth` |
-| layout, each unit at the proof size, 2,500 ps, WC and BC | 5 of 11 units routed on the current RTL (opbuf, mac, state, contain, host_if): worst setup WNS +497.2 ps (host_if, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; sched routed with every check met before its wait monitor changed, to be laid out again; job_fetch routed with 0 DRC violations and every net, but 1.2 ps short of hold at BC, to be run again; wdec and cell not laid out on their new RTL (see Layout), dma_wfeed routed with every check met; act and dma (each built from block abstracts) and the blocks act_lane and dma_wrport not laid out | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
+| layout, each unit at the proof size, 2,500 ps, WC and BC | 6 of 11 units routed on the current RTL (opbuf, mac, state, contain, host_if, sched): worst setup WNS +423.9 ps (sched, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; job_fetch routed with 0 DRC violations and every net, but 1.2 ps short of hold at BC, to be run again; wdec and cell not laid out on their new RTL (see Layout), dma_wfeed routed with every check met; act and dma (each built from block abstracts) and the blocks act_lane and dma_wrport not laid out | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
 
 ## Mutation testing
 
@@ -650,7 +650,7 @@ one at a time.
 | state | 9,624 | 2,140 | routed: setup WNS +827.3 ps (WC), +1,286.2 ps (BC); hold WNS +25.4 ps (WC), +9.9 ps (BC); 0 router DRC violations, 0 unrouted nets; 6,532 um2 at 36%; 3 macros of 64 x 256, 1 of 128 x 64 |
 | contain | 11,744 | 219 | routed: setup WNS +848.4 ps (WC), +930.1 ps (BC); hold WNS +26.3 ps (WC), +39.0 ps (BC); 0 router DRC violations, 0 unrouted nets; 1,557 um2 at 36% |
 | host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
-| sched | 23,063 | 6,799 | routed before its wait monitor was rewritten: setup WNS +413.5 ps (WC), +724.6 ps (BC); hold WNS +51.0 ps (WC), +24.7 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,543 um2 at 41%; not laid out on the current RTL |
+| sched | 23,076 after synthesis, 4,539 hold buffers added at CTS | 6,799 | routed in 96 minutes: setup WNS +423.9 ps (WC), +729.4 ps (BC); hold WNS +48.6 ps (WC), +24.1 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,603 um2 at 42% |
 | job_fetch | 23,696 after synthesis, 7,603 hold buffers added at CTS | 2,359 | routed in 2 hours 19 minutes (98 of them in detailed routing, 13.7 GB): setup WNS +618.8 ps (WC), +1,162.7 ps (BC); hold WNS +53.5 ps (WC), -1.2 ps (BC) on four data pins of one layer table RAM, fed from a flop; 0 router DRC violations, 0 unrouted nets; 10,610 um2 at 38%; 4 macros of 64 x 256; hold missed at BC, to be run again with the 10 ps repair margin |
 | wdec | 26,204 after synthesis | 2,081 | first attempt stopped at CTS: 2,815 endpoints started at up to -321 ps of hold, and 15,208 hold buffers under a cap of 50% left -111 ps; the decoder has since registered its DMA beat inputs, so each of the 1,030 beat bits of its two read clients drives exactly one flop; not laid out again |
 | cell | about 34,500 (estimate) | 1,018 | not laid out on the new RTL |
@@ -665,8 +665,8 @@ one at a time.
 Tests that fail today are listed in `dv/known_issues.txt`, together with weaknesses of
 the tests. Failing tests are reported but do not fail `make test`. Beyond that list:
 
-- The block is not released. The layout is not finished (see Layout): five units are
-  routed with every check met on the current RTL and six are not, the activation and
+- The block is not released. The layout is not finished (see Layout): six units are
+  routed with every check met on the current RTL and five are not, the activation and
   DMA units and their blocks are not laid out, and `make synth` and `make gate` have
   not been run on the current RTL, so `make pnr` has not passed and the block has no
   release name yet.
@@ -705,7 +705,7 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
   1,152-cycle steps or of the faulting one).
 - The layout constraints time every port against the ideal clock, so each input-fed
   flop or RAM pin of a unit needs about 300 ps of hold delay against the unit's own
-  clock tree at WC, paid in hold buffers (4,214 in the scheduler, 7,603 in the job
+  clock tree at WC, paid in hold buffers (4,539 in the scheduler, 7,603 in the job
   fetcher, over 15,000 in the weight decoder before it registered its beat inputs, whose kill, command and ready inputs still enter its logic directly). A neighbouring unit's flops sit on the
   same balanced tree, so a model of the launch through that tree (a reference pin on
   the unit's clock tree, or a virtual clock with its insertion delay) would remove most
