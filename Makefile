@@ -17,7 +17,7 @@ all: lint test elab
 
 # CI: lint and elaboration side by side, then the make test suite once with coverage, one
 # test per core (each test passes or fails exactly as in make test, and the coverage
-# report follows), then the proofs and the mutants that fit. Every step runs, and any
+# report follows), then the proofs and the whole mutant table. Every step runs, and any
 # failed step fails ci.
 ci:
 	@status=0; \
@@ -25,7 +25,7 @@ ci:
 	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} $(MAKE) --no-print-directory coverage || \
 	  { echo "ci: coverage failed"; status=1; }; \
 	$(MAKE) --no-print-directory formal-ci || { echo "ci: formal-ci failed"; status=1; }; \
-	$(MAKE) --no-print-directory mutants-ci || { echo "ci: mutants-ci failed"; status=1; }; \
+	$(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
 	exit $$status
 
 # Lint both builds with Verilator and slang
@@ -111,16 +111,11 @@ $(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 	  "$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  "$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
 
-# Mutation testing of the unit tests, for units whose own tests pass. mutants-ci runs the
-# rows on the smallest unit tests, which fit in the time of make ci.
-MUTANTS_CI ?= m04 m05 m25 m26 m46 m48
-
-.PHONY: mutants mutants-ci
+# Mutation testing: every row of dv/mutants/table.tsv on its own copy, JOBS copies at a
+# time, with the counts at the end. MUTANTS="m04 m05" picks rows.
+.PHONY: mutants
 mutants:
-	@dv/mutants/run -j $(JOBS)
-
-mutants-ci:
-	@BUILD=$(abspath $(BUILD)) MUTANTS="$(MUTANTS_CI)" dv/mutants/run -j $(JOBS)
+	@BUILD=$(abspath $(BUILD)) dv/mutants/run -j $(JOBS)
 
 # Accuracy against onnxruntime, and the full-size runs that are too long for make test
 LONG_TESTS := accuracy_full formats_full largest_matrix
