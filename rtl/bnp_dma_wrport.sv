@@ -126,9 +126,10 @@ module bnp_dma_wrport
   );
 
   // Client beats are registered before the queue and the RAMs, so each input bit
-  // drives exactly one flop and needs hold repair only there. The register loads on
-  // ready alone and data_valid goes only to beat_valid, which keeps data_valid off the
-  // register's enables. A beat stays in the register while the intake queue is full.
+  // drives exactly one flop and needs hold repair only there. The register loads
+  // whenever ready is high and data_valid only sets beat_valid, which keeps data_valid
+  // off the register's enables. A beat stays in the register while the intake queue
+  // is full.
   entry_t beat;
   logic   beat_valid;
   logic   beat_hold;
@@ -177,7 +178,7 @@ module bnp_dma_wrport
 
   // Ready is raised only when a beat taken next cycle finds the register free or
   // moving on. Whether this cycle takes a beat is unknown here, because data_valid
-  // feeds the beat register alone, so a high ready counts as a beat taken.
+  // feeds beat_valid alone, so a high ready counts as a beat taken.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid <= 1'b0;
