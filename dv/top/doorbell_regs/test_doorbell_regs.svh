@@ -317,7 +317,14 @@ if (1) begin : doorbell_regs
     lite.reg_write(tenant_reg(TENANT, "INT_STATUS"), regs("INT_ERR"));
     wait_cycles(4);
     check(irq[TENANT] === 1'b1, "W1C of ERR cleared CPL");
+
+    // Software catches up exactly with the producer after the ring has wrapped. All three
+    // records are waited for first, so the producer (2) stays below the old consumer (3)
+    // while the consumer write is checked.
+    wait_producer(2, 300_000);
     take_records(TENANT);
+    expect_tenant(TENANT, "CRING_CONS", 2);
+    expect_errors(0, errors_count, "CRING_CONS 3 to 2 with the producer at 2");
     wait_cycles(4);
     lite.reg_write(tenant_reg(TENANT, "INT_ENABLE"), regs("INT_CPL") | regs("INT_ERR"));
     for (int slot = 3; slot < 6; slot++) expect_plain(job_index(TENANT, slot));
