@@ -13,6 +13,35 @@ if (1) begin : memory_reset
   logic [4:0] after_release[2];
   int running[2] = '{4, 9};
 
+  // Write requests of the state and completion clients, paired with their last data beats in
+  // order, counting those whose request and data were both taken while axi_rst_n was low
+  bit request_in_reset[2][$];
+  bit last_in_reset[2][$];
+  int writes_with_data = 0;
+
+  always @(posedge clk) begin
+    automatic bit [1:0] request_taken = {dut.cpl_wr.req_valid && dut.cpl_wr.req_ready,
+                                         dut.st_wr.req_valid && dut.st_wr.req_ready};
+    automatic bit [1:0] last_taken = {dut.cpl_wr.data_valid && dut.cpl_wr.data_ready && dut.cpl_wr.data_last,
+                                      dut.st_wr.data_valid && dut.st_wr.data_ready && dut.st_wr.data_last};
+    if (!rst_n) begin
+      foreach (request_in_reset[client]) begin
+        request_in_reset[client].delete();
+        last_in_reset[client].delete();
+      end
+    end else begin
+      foreach (request_in_reset[client]) begin
+        if (request_taken[client]) request_in_reset[client].push_back(!axi_rst_n);
+        if (last_taken[client]) last_in_reset[client].push_back(!axi_rst_n);
+        while (request_in_reset[client].size() != 0 && last_in_reset[client].size() != 0) begin
+          automatic bit request_new = request_in_reset[client].pop_front();
+          automatic bit data_new = last_in_reset[client].pop_front();
+          if (request_new && data_new) writes_with_data++;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     previous_axi_rst_n <= axi_rst_n;
     if (armed && !axi_rst_n && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready)) begin
@@ -78,12 +107,22 @@ if (1) begin : memory_reset
     axi_rst_n = 1;
     wait_cycles(LATE);
 
-    // Waiting requests go out in the first cycle after release
+    // Waiting requests go out in the first cycle after release. The descriptor read of tenant 12
+    // always waits, but a write waits only if one was made and filled during the reset. A cut job
+    // posts its record once every read and write of it has its response, and a request its step
+    // made after the first edge is held until release, so its record may come later. We check
+    // AWVALID only when the client ports show a write with its data in.
     $display("ports at the release edge %b and one edge later %b (arvalid, awvalid, wvalid, rready, bready)",
              after_release[0], after_release[1]);
     check(after_release[0][1:0] == 2'b11, "RREADY or BREADY low at the release edge");
     check(after_release[1][4] == 1'b1, "no read presented in the first cycle after release");
-    check(after_release[1][3] == 1'b1, "no completion record presented in the first cycle after release");
+    if (writes_with_data > 0) begin
+      check(after_release[1][3] == 1'b1,
+            $sformatf("%0d writes had their data in during the reset and none was presented in the first cycle after release",
+                      writes_with_data));
+    end else begin
+      $display("no write had its data in during the reset, so AWVALID in the first cycle after release is not checked");
+    end
 
     // Every job ends; those with bursts in flight at the reset end with a bus error
     wait_records(3, everyone, 2_000_000);

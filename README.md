@@ -235,7 +235,11 @@ The reset tests run at the pnr size. `block_reset` asserts `rst_n` alone and the
 resets together in mid-traffic, and `memory_reset` asserts `axi_rst_n` alone. Each
 checks at every edge that no port whose logic is in reset takes or offers a transfer,
 and that the first access after release (a register read, or the first read request of
-a job posted during the reset) goes out at once.
+a job posted during the reset) goes out at once. `memory_reset` checks the same for a
+write only when a state or completion write was made and filled during the reset. A cut
+job posts its record after every request of it has been answered, including those its
+step made after the first edge and that waited for release, so whether such a write
+exists depends on the seed.
 
 ## Measured results
 
