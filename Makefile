@@ -25,7 +25,7 @@ ci:
 	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} $(MAKE) --no-print-directory coverage || \
 	  { echo "ci: coverage failed"; status=1; }; \
 	$(MAKE) --no-print-directory formal-ci || { echo "ci: formal-ci failed"; status=1; }; \
-	$(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
+	MUTANT_PROOF_SIZES=pnr $(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
 	exit $$status
 
 # Lint both builds with Verilator and slang
@@ -112,7 +112,9 @@ $(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 	  "$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
 
 # Mutation testing: every row of dv/mutants/table.tsv on its own copy, JOBS copies at a
-# time, with the counts at the end. MUTANTS="m04 m05" picks rows.
+# time, with the counts at the end. MUTANTS="m04 m05" picks rows. The proof of a proved
+# row that survives runs at both sizes, and in CI at the pnr size only, because the
+# full-size proof of m33 takes about 20 minutes and 7 GB.
 .PHONY: mutants
 mutants:
 	@BUILD=$(abspath $(BUILD)) dv/mutants/run -j $(JOBS)
