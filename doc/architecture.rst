@@ -319,16 +319,14 @@ the cycle it was picked, so a window write applies to every burst picked after i
 On the write side, the feed reads the beats of each accepted burst from its client's
 buffer in address order. The write feed and the two write ports are laid out as
 blocks of their own, with 30% of the cycle budgeted on each port, so every signal
-between them starts or ends at a register inside the block. A write port registers
-each client beat as it is taken, so every data and strobe bit of the port drives
-exactly one flop. The beat then goes into a two-beat intake queue, or straight into
-the buffer when the queue is empty, and waits in the register only while the queue
-is full. ``data_ready`` is a flop set from the queue's fill level one cycle ahead,
-and it is low only while the queue is full. The buffer's two single-port banks (by
-beat parity) take turns. In one cycle bank 0 may be read and bank 1 written, and in
-the next the other way round. Filling and draining therefore never wait for each
-other, and each keeps one beat per cycle once running. A run that starts on the
-wrong bank waits one cycle, which the intake queue hides from the client.
+between them starts or ends at a register inside the block. A write port takes client
+beats into a two-beat intake queue whose ready depends on nothing but the queue, and
+a beat that finds the queue empty is written to the buffer in the same cycle. The
+buffer's two single-port banks (by beat parity) take turns. In one cycle bank 0 may
+be read and bank 1 written, and in the next the other way round. Filling and draining
+therefore never wait for each other, and each keeps one beat per cycle once running.
+A run that starts on the wrong bank waits one cycle, which the intake queue hides from
+the client.
 
 The feed decides each read one cycle ahead, for the cycle in which the beat's bank is
 on its read turn, and registers the read data as it arrives, before picking the

@@ -1,14 +1,13 @@
 // Write side of one DMA client: splitter and firewall, the write buffer, and the
-// response queue. Client beats are registered at the port, pass a two-beat intake
-// queue and fill the buffer burst by burst, and a burst is offered to the address
-// channel only once all its beats are in. The buffer's two banks take turns, one
-// cycle written and the next read, so filling and draining never arbitrate with each
-// other. Beats of a denied burst are accepted and dropped. Every burst, sent or
-// denied, enters the response queue in order, and each request gets one response
-// carrying the worst error of its bursts. A memory-side reset turns every burst we
-// hold into a bus error: its data is taken and dropped, and it retires without
-// waiting for a response. A burst of a tenant in reset is dropped the same way at the
-// head, and its buffered beats are skipped.
+// response queue. Client beats pass a two-beat intake queue and fill the buffer burst
+// by burst, and a burst is offered to the address channel only once all its beats are
+// in. The buffer's two banks take turns, one cycle written and the next read, so
+// filling and draining never arbitrate with each other. Beats of a denied burst are
+// accepted and dropped. Every burst, sent or denied, enters the response queue in
+// order, and each request gets one response carrying the worst error of its bursts.
+// A memory-side reset turns every burst we hold into a bus error: its data is taken
+// and dropped, and it retires without waiting for a response. A burst of a tenant in
+// reset is dropped the same way at the head, and its buffered beats are skipped.
 module bnp_dma_wrport
   import bnp_pkg::*;
 #(
@@ -66,8 +65,6 @@ module bnp_dma_wrport
   localparam int BUFFER_BEATS = 2 * BUFFER_ROWS;
   localparam int BEAT_PTR_W = $clog2(BUFFER_BEATS);
   localparam int ENTRY_W = AXI_STRB_W + AXI_DATA_W;
-  localparam int INTAKE_DEPTH = 2;
-  localparam int INTAKE_CNT_W = $clog2(INTAKE_DEPTH) + 1;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:BEAT_SHIFT] addr;
@@ -125,70 +122,31 @@ module bnp_dma_wrport
       .burst_pop       (filling_pop)
   );
 
-  // Client beats are registered before the queue and the RAMs, so each input bit
-  // drives exactly one flop and needs hold repair only there. The register loads
-  // whenever ready is high and data_valid only sets beat_valid, which keeps data_valid
-  // off the register's enables. A beat stays in the register while the intake queue
-  // is full.
-  entry_t beat;
-  logic   beat_valid;
-  logic   beat_hold;
-  logic   data_ready;
+  // The intake queue is not cleared at a memory-side reset, because its beats belong
+  // to bursts that the flush still has to take and drop.
+  entry_t intake_head;
+  logic   intake_empty;
+  logic   intake_full;
   logic   take;
   logic   fill;
 
-  assign port.data_ready = data_ready;
-  assign take = port.data_valid && data_ready;
-
-  always_ff @(posedge clk) begin
-    if (data_ready) begin
-      beat <= {port.strb, port.data};
-    end
-  end
-
-  // The intake queue and the beat register are not cleared at a memory-side reset,
-  // because their beats belong to bursts that the flush still has to take and drop.
-  entry_t                    intake_head;
-  logic                      intake_empty;
-  logic                      intake_full;
-  logic                      intake_push;
-  logic                      intake_pop;
-  logic   [INTAKE_CNT_W-1:0] intake_count;
-  logic   [INTAKE_CNT_W-1:0] intake_count_next;
-
-  assign intake_pop = fill && !intake_empty;
-  assign intake_push = beat_valid && !(intake_empty && fill) && (!intake_full || intake_pop);
-  assign beat_hold = beat_valid && !(intake_empty && fill) && !intake_push;
-  assign intake_count_next = intake_count + INTAKE_CNT_W'(intake_push) - INTAKE_CNT_W'(intake_pop);
-
   bnp_dma_fifo #(
       .WIDTH($bits(entry_t)),
-      .DEPTH(INTAKE_DEPTH)
+      .DEPTH(2)
   ) u_intake (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (intake_push),
-      .push_data(beat),
-      .pop      (intake_pop),
+      .push     (take && !(intake_empty && fill)),
+      .push_data({port.strb, port.data}),
+      .pop      (fill && !intake_empty),
       .head     (intake_head),
       .empty    (intake_empty),
       .full     (intake_full),
-      .count    (intake_count)
+      .count    ()
   );
 
-  // Ready is raised only when a beat taken next cycle finds the register free or
-  // moving on. Whether this cycle takes a beat is unknown here, because data_valid
-  // feeds beat_valid alone, so a high ready counts as a beat taken.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_valid <= 1'b0;
-      data_ready <= 1'b1;
-    end else begin
-      beat_valid <= take || beat_hold;
-      data_ready <= (intake_count_next != INTAKE_CNT_W'(INTAKE_DEPTH)) ||
-          !(data_ready || beat_hold);
-    end
-  end
+  assign port.data_ready = !intake_full;
+  assign take = port.data_valid && port.data_ready;
 
   // buffer fill, a beat passing the empty intake queue straight to its bank
   logic [BEAT_PTR_W-1:0] fill_ptr;
@@ -203,8 +161,8 @@ module bnp_dma_wrport
   logic                  skip;
   logic [  BEAT_PTR_W:0] skip_beats;
 
-  assign fill_valid = !intake_empty || beat_valid;
-  assign fill_entry = intake_empty ? beat : intake_head;
+  assign fill_valid = !intake_empty || port.data_valid;
+  assign fill_entry = intake_empty ? {port.strb, port.data} : intake_head;
   assign discard = filling.denied || flushing;
   assign fill = fill_valid && filling_valid && !ready_full &&
       (discard || (used < (BEAT_PTR_W + 1)'(BUFFER_BEATS) && fill_ptr[0] != drain_turn));

@@ -21,13 +21,7 @@ module bnp_dma_wrport_sva
     input logic                  drain_turn,
     input logic                  take,
     input logic                  data_last,
-    input logic                  data_ready,
-    input logic                  beat_valid,
-    input logic                  beat_hold,
-    input logic                  intake_push,
-    input logic                  intake_pop,
     input logic                  intake_empty,
-    input logic                  intake_full,
     input logic                  fill,
     input logic                  skip,
     input logic                  burst_end,
@@ -88,36 +82,16 @@ module bnp_dma_wrport_sva
   // beats are skipped only while the feed reads none
   a_skip_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> !read_en);
-
-  // a beat is taken only into a free register or one whose beat moves on
-  a_beat_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) data_ready |-> !beat_hold);
-
-  // the register waits only for a full intake queue
-  a_beat_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_hold |-> intake_full && !intake_pop);
-
-  // the client sees ready low only while the intake queue is full
-  a_ready_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !data_ready |-> intake_full);
-
-  // the register's beat goes to the queue or past it, never both
-  a_beat_one_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    intake_push |-> beat_valid && !(intake_empty && fill));
-
-  // data_last of each beat, kept while the beat waits in the register and the queue
-  logic       beat_last;
+  // data_last of each beat, kept while the beat waits in the intake queue
+  logic       intake_push;
+  logic       intake_pop;
   logic [1:0] last_slot;
   logic       last_write;
   logic       last_read;
   logic       fill_last;
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      beat_last <= data_last;
-    end
-  end
+  assign intake_push = take && !(intake_empty && fill);
+  assign intake_pop  = fill && !intake_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,7 +99,7 @@ module bnp_dma_wrport_sva
       last_read  <= 1'b0;
     end else begin
       if (intake_push) begin
-        last_slot[last_write] <= beat_last;
+        last_slot[last_write] <= data_last;
         last_write <= !last_write;
       end
       if (intake_pop) begin
@@ -134,7 +108,7 @@ module bnp_dma_wrport_sva
     end
   end
 
-  assign fill_last = intake_empty ? beat_last : last_slot[last_read];
+  assign fill_last = intake_empty ? data_last : last_slot[last_read];
 
   // data_last marks exactly the last beat of each request
   a_last :
@@ -157,13 +131,7 @@ endmodule
       .drain_turn   (u_``CLIENT``.drain_turn), \
       .take         (u_``CLIENT``.take), \
       .data_last    (PORT.data_last), \
-      .data_ready   (u_``CLIENT``.data_ready), \
-      .beat_valid   (u_``CLIENT``.beat_valid), \
-      .beat_hold    (u_``CLIENT``.beat_hold), \
-      .intake_push  (u_``CLIENT``.intake_push), \
-      .intake_pop   (u_``CLIENT``.intake_pop), \
       .intake_empty (u_``CLIENT``.intake_empty), \
-      .intake_full  (u_``CLIENT``.intake_full), \
       .fill         (u_``CLIENT``.fill), \
       .skip         (u_``CLIENT``.skip), \
       .burst_end    (u_``CLIENT``.filling_pop), \
