@@ -1,4 +1,4 @@
-// Memory-side reset alone in mid-traffic, with a job posted during it, pnr build
+// Memory-side reset alone in mid-traffic, with a job cut in its fetch and one posted during it, pnr build
 if (1) begin : memory_reset
   localparam int HOLD = 4_000;
   localparam int ANSWER_CYCLES = 2_048;
