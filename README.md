@@ -63,8 +63,8 @@ make ci
 ```
 
 `make ci` runs `make lint` and `make elab` side by side, then `make coverage` with one
-test per core, then `make formal-ci` and `make mutants-ci`, and fails if any of them
-fails. `make coverage`
+test per core, then `make formal-ci` and `make mutants` (the whole mutation table), and fails if
+any of them fails. `make coverage`
 is the `make test` suite built once with coverage: every test passes or fails exactly as
 in `make test`, with the same known issues, and the coverage report follows, so CI runs
 the suite once and not twice. Note that CI therefore runs only the instrumented build,
@@ -84,8 +84,7 @@ fail in `make test`, or the reverse.
 | `make test-random_jobs SEED=N` | the random test on seed N alone (or on a list of seeds in quotes); without `SEED` it runs the fixed seeds 59, 143 and 166 one after another in one simulation |
 | `make regress` | the random test on `REGRESS_SEEDS` pnr seeds (default 50) and `REGRESS_FULL_SEEDS` full-size seeds (default 3) from `REGRESS_FIRST` (default 1), one simulation per seed and `REGRESS_JOBS` (default 2) at a time, closing with the count run and the failing seeds; outside CI |
 | `make elab` | Yosys elaboration of both builds, flat and with the hierarchy kept, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` (two sets of 30), each applied to a copy, elaborated by slang and run against its unit or top-level test, with the eqy proof of a survivor marked proved run again; `MUTANTS="m36 m37"` picks rows; outside CI |
-| `make mutants-ci` | the rows of `MUTANTS_CI` (m04, m05, m25, m26, m46, m48), on the smallest unit tests; in CI |
+| `make mutants` | every row of `dv/mutants/table.tsv`, each applied to a copy, elaborated by slang and run against its unit or top-level test, `JOBS` copies at a time, with the proof of a surviving proved row run again; closes with the counts and fails on a survivor, a row that does not build, a skipped row or more than two waived rows; `MUTANTS="m36 m37"` picks rows; in CI, with the proofs at the pnr size |
 | `make synth` | the OpenROAD flow on ASAP7 at full size through synthesis, then `syn/report`: cells and area per unit, setup slack at 2,500 ps and the ten worst paths, RAM macros and the flow's checks; outside CI |
 | `make pnr` | each unit at the proof size through layout, one after another (`PNR_UNITS` picks them, `make pnr-<unit>` runs one), each followed by `syn/report --pnr`: synthesized cells, setup and hold slack at the WC and BC corners, area and utilization, router DRC count, unrouted nets and the macros placed with their sizes; blocks before the units that place them (see Layout); outside CI |
 | `make formal` | every SymbiYosys proof under `dv/formal`, each a full proof at the proof size within `FORMAL_LIMIT` (1,200 s), `FORMAL_JOBS` (2) at a time, closing with the count proved; a proof listed in `dv/known_issues.txt` as `formal-<run>` that does not close is reported as known and gets `FORMAL_KNOWN_LIMIT` (default `FORMAL_LIMIT`) |
@@ -130,14 +129,9 @@ lines, and those of the shared bench builds. Unit tests are built at gcc `-O1`: 
 unit test with coverage took 80 s to build and run on two cores, against 111 s at
 `-Os` and 104 s at `-O0`, whose simulation is eight times slower.
 
-`make ci` ends with `make mutants-ci`, the six rows of the table on the smallest unit
-tests (m04, m05, m25, m26, m46 and m48: the contain, cell and step queue units, each
-test built once unmutated and once per row). They took 133 s on four shared cores and
-6.3 minutes of processor time, and killed all six. The other rows run under
-`make mutants`, outside CI, because a row on a top-level test needs a build of the bench
-cut down to that test.
+`make ci` ends with `make mutants`, the whole mutation table (see Mutation testing).
 
-The full-size unit tests, the three long top-level tests, the mutation run and the
+The full-size unit tests, the three long top-level tests and the
 random regression run under their own targets, outside CI, as do the gate-level run,
 synthesis and layout. The scheduler's unit tests compile their model at `-O0`, because
 its dependency board becomes one C++ function that gcc takes over ten minutes to
@@ -235,11 +229,11 @@ The reset tests run at the pnr size. `block_reset` asserts `rst_n` alone and the
 resets together in mid-traffic, and `memory_reset` asserts `axi_rst_n` alone. Each
 checks at every edge that no port whose logic is in reset takes or offers a transfer,
 and that the first access after release (a register read, or the first read request of
-a job posted during the reset) goes out at once. `memory_reset` checks the same for a
-write only when a state or completion write was made and filled during the reset. A cut
-job posts its record after every request of it has been answered, including those its
-step made after the first edge and that waited for release, so whether such a write
-exists depends on the seed.
+a job posted during the reset) goes out at once. For a write, `memory_reset` cuts a job
+in its descriptor fetch: it holds ARREADY low, rings the doorbell and asserts the reset
+once the fetcher's read is taken, so the job's error record is written during the reset
+and waits with its data in. The test checks that AWVALID is presented in the first cycle
+after release, and fails if no write waited.
 
 ## Measured results
 
@@ -289,46 +283,113 @@ run of the row's own target on it. A miss is marked as one in the result.
 | line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit; three unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) on the gate bench's own register script | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s; earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
 | full-size synthesis, setup at 2,500 ps (400 MHz) at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0; worst path 1,654 ps, from the scheduler's step tag to its completion record; on older RTL of six units (see Synthesis) | the full size synthesized and timed at one clock near 400 MHz, failing paths fixed in the RTL (Requirements, Verification and sign-off) | `make synth` |
-| layout, each unit at the proof size, 2,500 ps, WC and BC | 6 of 11 units routed on the current RTL (opbuf, mac, state, contain, host_if, sched): worst setup WNS +423.9 ps (sched, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; job_fetch routed with 0 DRC violations and every net, but 1.2 ps short of hold at BC, to be run again; wdec and cell not laid out on their new RTL (see Layout), dma_wfeed routed with every check met; act and dma (each built from block abstracts) and the blocks act_lane and dma_wrport not laid out | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
+| layout, each unit at the proof size, 2,500 ps, WC and BC | 6 of 11 units routed on the current RTL (opbuf, mac, state, contain, host_if, sched): worst setup WNS +423.9 ps (sched, WC), worst hold WNS +9.9 ps (state, BC), no router DRC violation or unrouted net; job_fetch routed with 0 DRC violations and every net, but 1.2 ps short of hold at BC, to be run again; wdec stopped after CTS with 31,510 hold buffers on its port-fed flops and cell not laid out on its new RTL (see Layout), dma_wfeed routed with every check met; act and dma (each built from block abstracts) and the blocks act_lane and dma_wrport not laid out | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
 
 ## Mutation testing
 
-`dv/mutants/table.tsv` holds two sets of 30 deliberate test bugs, each a one-line
-fault on a line drawn with shuf (`dv/mutants/draw`, the second set with
-`--second`). They are never applied to the RTL: `dv/mutants/run` applies each to its
-own copy, has slang elaborate the copy at both sizes, and runs the row's test there, a
-top-level test on a bench cut down to that test's body. A failed check or assertion of
-the test kills a mutant, and a build error or a time-out does not. In the second set,
-five rows (m41, m45, m46, m48, m59) survived their first killer and were then killed by
-another existing test, to which the row was changed after the run. m54 survived
-`formats` and is killed by `addr_carry`, a test written for it later.
+`dv/mutants/table.tsv` holds 67 deliberate test bugs, each a one-line fault in the RTL:
+two sets of 30 on lines drawn with shuf (`dv/mutants/draw`, the second set with
+`--second`), the rows drawn in place of rows that did not build, and seven rows brought
+back (m72 to m78, below). They are never applied to the RTL: `dv/mutants/run` applies
+each to its own copy, has slang elaborate the copy at both sizes, and runs the row's
+test there, a top-level test on a bench cut down to that test's body. A failed check or
+assertion of the test, or its cycle watchdog, kills a mutant, and a build error or a
+wall-clock time-out does not. Each test first runs once on an unmutated copy. The run
+fails on a survivor that is neither proved nor waived, on a row that does not build, on
+a runner error, and on a row skipped because its test fails unmutated. It closes with
+the counts of rows run, killed, proved equivalent, waived, listed as known issues,
+survived, not built, other failures and skipped. `make ci` runs the whole table.
 
-A survivor that is equivalent to the RTL is listed in `dv/mutants/waived.tsv` as
-proved or waived. A proved row is proved equal to the RTL at both sizes by
-`dv/mutants/equiv`, which runs eqy on the mutated module (through a wrapper with flat
-ports where the module has interface ports). The runner runs that proof again whenever
-the row survives, and counts the row as passed only if it closes. A waived row rests on
-its written reason, and each set has at most two. eqy cuts the design at every matched
-net, mostly bit by bit, so a large unit takes long: `bnp_fetch_layer` (m08) gives 1,954
-partitions and takes 7 to 10 minutes per size. The pnr build of `bnp_mac` (m33) gives
-7,714, and that of `bnp_job_fetch` (m42) was still being cut after 14 minutes, so m33
-and m42 are waived and not proved. `equiv --netlists` only
-compares the elaborated netlists of the RTL and the copy, module by module, and finds
-them identical for m08, m33, m42 and m60 at both sizes and different for m68. Note that
-boxing the unchanged submodules on both sides does not make eqy faster safely: eqy checks
-nothing at a black box, and a probe that inverted the register feeding a boxed
-submodule was reported equivalent.
+In the second set, five rows (m41, m45, m46, m48, m59) survived their first killer and
+were then killed by another existing test, to which the row was changed after the run.
+m54 survived `formats` and is killed by `addr_carry`, a test written for it later. In
+the run of the table on the current RTL, m36 survived `doorbell_regs`. The only consumer
+write equal to the producer on a wrapped completion ring came from the record loop, and
+whether the third record had landed before that write was a matter of timing, which the
+RTL changes since the earlier kill had moved. `doorbell_regs` now waits for all three
+records and checks that `CRING_CONS` moves from 3 to 2 with the producer at 2 and no
+error, which kills m36 every time. In the same run `memory_reset` failed unmutated in the
+runner's cut-down bench, because it asked for a write in the first cycle after release
+where no write had waited. The test now follows the rule of the specification and cuts a
+job in its descriptor fetch, so a completion write always waits through the reset. m45
+names the DMA unit test, which kills it, since that run.
+
+### Rows brought back
+
+Seven rows had been replaced as "line gone" while their logic was still in the design:
+m02, m14, m15, m22, m27 and the row then called m30 when the first set was pointed at
+moved lines, and m11 when the scheduler's layer tree became a loop over a heap. Each is
+back under a new id, with the same fault on the line that now does its job, and with a
+`# back` comment line that gives the reason. The rows drawn in their place stay.
+
+| row | was | line now | killed by |
+|---|---|---|---|
+| m72 | m02 | the completion writer's lane select, `stage_lane <= index_now[LANE_W_CPL-1:0]` | proved equivalent (below) |
+| m73 | m11 | the layer tree's pair choice, `node[i] = pick_choice(node[2*i+1], node[2*i+2])` | `sched_pnr` |
+| m74 | m14 | the DMA splitter's `req_ready`, now with its hold term | `dma_pnr` |
+| m75 | m15 | the write port's buffer fill, `fill`, whose data-present term takes in the client's `data_valid` | `dma_pnr` (assertion) |
+| m76 | m22 | the adder of `bnp_mac_tree`, which sums the parts and, in the same module, the lanes | `mac_pnr` |
+| m77 | m27 | the step kill match, moved from the state manager into the shared step queue | `state_pnr` (assertion) |
+| m78 | old m30 | the column shift of a state run's address, taken when the run is sealed | `state_pnr` |
+
+### Equivalent survivors
+
+A survivor that is equivalent to the RTL is listed in `dv/mutants/waived.tsv` as proved
+or waived. A waived row rests on its written reason, and the whole table has at most two;
+the runner fails when more are listed. A proved row is proved equal to the RTL by
+`dv/mutants/equiv`, which the runner runs again whenever the row survives, counting the
+row as passed only if the proof closes. `equiv` elaborates the RTL and the mutated copy
+once each, flat, with the mutated module as top (through a wrapper with flat ports where
+the module has interface ports). eqy then matches the two netlists by name at every
+named net and proves one partition per net, with every bit of the net in it, by abc pdr.
+We do not use eqy's sat strategy: with `-set-def-formal` it reported equal a partition of
+`bnp_act_fn` in which a planted fault reads `magnitude` one bit higher, and abc pdr
+shows that partition differs. m08 and m60 were proved again without it.
+
+eqy does not finish on `bnp_mac`, either with one partition per net (396 at the pnr
+size) or with one partition for the whole unit, so m33 is proved instead by yosys-abc
+`dprove` on a yosys miter of the flattened RTL and copy, with every register of both
+starting at zero, marked `dprove` in `waived.tsv`. Two faults planted in `bnp_mac` (a
+flipped part test and a weight register that reads itself) are reported not equivalent
+by the same proof.
+
+| row | module | proof | pnr size | full size |
+|---|---|---|---|---|
+| m08 | `bnp_fetch_layer` | eqy, 100 partitions | about 2 minutes of processor time | about 2 minutes |
+| m33 | `bnp_mac` | abc `dprove` | 41 s of processor time | equivalent once, by `dprove -b -r` run by hand on a miter built by an earlier form of the script (131 s after about 13 minutes to build the miter); the committed script's run was ended by the kernel at 13.5 GB |
+| m60 | `bnp_act_fn` | eqy, 31 partitions | 26 s | 25 s |
+| m72 | `bnp_host_cpl` | eqy, 78 partitions | 88 s | 79 s |
+
+`make mutants` proves a surviving proved row at both sizes. `make ci` proves it at the
+pnr size only (`MUTANT_PROOF_SIZES=pnr`), because the full-size proof of m33 takes about
+20 minutes and more memory than a CI machine can be expected to have, most of it to
+build the miter (72,154 registers and 2.2 million AND gates).
+
+Two rows stay waived. m42 narrows the cast of a constant that fits either width, and
+`equiv --netlists m42` finds the elaborated netlists identical at both sizes, but the
+elaboration of `bnp_job_fetch` with its flop RAMs was too heavy for the proof to be run
+to the end. m68 resets a control register of the MAC array to 1 in place of 0, which
+only changes what the accumulators add while reset is asserted: eqy cannot prove it,
+because the registers differ during reset, a SymbiYosys proof from reset with abc pdr
+did not close in 15 minutes, and `dprove`, which compares the outputs in every cycle from
+an all-zero state, finds them different 39 cycles in. That trace was not examined, so
+whether the difference reaches an output while it is valid is not known.
+`equiv --netlists` only compares the elaborated netlists module by module and is not a
+proof. Note that boxing the unchanged submodules on both sides does not make eqy faster
+safely: eqy checks nothing at a black box, and a probe that inverted the register feeding
+a boxed submodule was reported equivalent.
+
+### Rows that do not build
 
 A row leaves the table when it does not build or its line is gone, and
 `draw --add <unit>` then draws its replacement from the next line of that unit's
-shuffle. The replacement counts in the set of the row it replaces. The table keeps every
-row that left as a `# left` comment line with its reason, and `--add` never draws that
-line again. We take slang as the judge of whether a mutant builds, because it is the
-front end of `make lint`, `make elab` and synthesis. Verilator is not: the runner's
-Verilator build runs with `-Wno-fatal`, so it accepts a constant index outside its
-array and gives it a meaning of its own. Five rows left for this reason. Each was
-applied to a copy, and the commands of `make lint` and `make elab` were run on it at both
-sizes, with Verilator's front end under the runner's flags beside them:
+shuffle. The table keeps every row that left as a `# left` comment line with its reason,
+and `--add` never draws that line again. We take slang as the judge of whether a mutant
+builds, because it is the front end of `make lint`, `make elab` and synthesis. Verilator
+is not: the runner's Verilator build runs with `-Wno-fatal`, so it accepts a constant
+index outside its array and gives it a meaning of its own. Five rows left for this
+reason. Each was applied to a copy, and the commands of `make lint` and `make elab` were
+run on it at both sizes, with Verilator's front end under the runner's flags beside them:
 
 | row | unit | fault | slang, in lint and elab | Verilator `-Wall` in lint | Verilator, runner's flags | replaced by |
 |---|---|---|---|---|---|---|
@@ -338,38 +399,25 @@ sizes, with Verilator's front end under the runner's flags beside them:
 | m57 | mac | tree part `p = TREE_PARTS` past `product` and `partial_next` | error, index out of bounds | fails, SELRANGE and MULTIDRIVEN | accepts, same warnings | m70 |
 | m58 | mac | adder pair `k = CNT` past each level's vector | error, index out of bounds | fails, SELRANGE | accepts, SELRANGE warning | m71 |
 
-The last run of the whole table built and ran all five in Verilator. m03, m57 and m58
+In an earlier run of the whole table, Verilator built and ran all five. m03, m57 and m58
 survived it, and m21 and m24 were counted as killed, because their tests fail on
-Verilator's meaning of the index. Every other row of the table elaborates in slang at
-both sizes. m70 and m71 replace rows of the second set, but `--add` draws from the unit
-lists of the first set, so their line is in `bnp_mac.sv` and their killer is the MAC
-array's unit test.
+Verilator's meaning of the index. They stay out of the table, because slang refuses each
+of them again today and a row that does not build leaves the table (Requirements,
+Verification and sign-off). m70 and m71 replace rows of the second set, but `--add` draws
+from the unit lists of the first set, so their line is in `bnp_mac.sv` and their killer
+is the MAC array's unit test.
 
-The whole table was run once on the current RTL, every row against its test as listed,
-and the rows added since then were run on their own (m66 when m11 left, m67 to m71).
-Four rows whose lines had moved with the changes to the weight decoder, activation and
-DMA units were pointed at their new lines first (m16, m24 and m31 with the same fault on
-the same code, m61 rewritten for the new saturation code). Since that run, the fixes to
-the activation unit's chunk count and the DMA unit's count events changed no row's line,
-and m25, m26 and m62 were pointed two lines down after the cell unit's GRU intake
-choice was split, with the same fault on the same code; none of them was run again.
-After the DMA write path was registered, the weight decoder registered its beat
-inputs and the scheduler's wait monitor was rewritten, m09, m16, m12 and m43 were
-pointed at their new lines, and m45 and m52, whose lines had moved earlier, likewise.
-The rows on those files with unit tests as killers were run again and killed (m09,
-m10, m12, m13, m16, m17, m18, m31, m32, m44, m66). m43, m45, m51 and m52, whose
-killers are top-level tests, were not run again on this RTL.
-Both sets kill every row that is not proved or waived:
+### Run time
 
-| set | killed | proved equivalent | waived as equivalent |
-|---|---|---|---|
-| first (m01 to m35 and m66 to m69) | 27 | m08 | m33, m68 |
-| second (m36 to m65, m70 and m71) | 28 | m60 | m42 |
+The runner builds every copy with ccache, its cache under `build/mutants/ccache`, so each
+run starts empty. A test's unmutated run fills the cache before its rows start, and the
+copies' Verilator builds keep the generated C++ files apart and split them at 3,000
+statements, so a mutated bench recompiles only the files its mutant changes (2 of 190
+for m52). A mutant that adds or drops a variable, such as an inverted reset, changes the
+header that every file includes, and its bench is compiled in full. Top-level tests go
+first, and the rows of the slowest tests first.
 
-The unit-test rows took 13 minutes with two at a time, and the 25 top-level rows 42
-minutes, on the shared build machine. m67 to m71 took 9 minutes with two at a time.
-m08, m33, m60 and m68 were then run with the proved and waived rows in place, and all
-four survived their tests.
+RUNRESULT
 
 ## Proofs
 
@@ -656,12 +704,12 @@ one at a time.
 | host_if | 18,003 | 1,857 | routed: setup WNS +497.2 ps (WC), +827.9 ps (BC); hold WNS +39.0 ps (WC), +28.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 2,740 um2 at 39% |
 | sched | 23,076 after synthesis, 4,539 hold buffers added at CTS | 6,799 | routed in 96 minutes: setup WNS +423.9 ps (WC), +729.4 ps (BC); hold WNS +48.6 ps (WC), +24.1 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,603 um2 at 42% |
 | job_fetch | 23,696 after synthesis, 7,603 hold buffers added at CTS | 2,359 | routed in 2 hours 19 minutes (98 of them in detailed routing, 13.7 GB): setup WNS +618.8 ps (WC), +1,162.7 ps (BC); hold WNS +53.5 ps (WC), -1.2 ps (BC) on four data pins of one layer table RAM, fed from a flop; 0 router DRC violations, 0 unrouted nets; 10,610 um2 at 38%; 4 macros of 64 x 256; hold missed at BC, to be run again with the 10 ps repair margin |
-| wdec | 26,204 after synthesis | 2,081 | first attempt stopped at CTS: 2,815 endpoints started at up to -321 ps of hold, and 15,208 hold buffers under a cap of 50% left -111 ps; the decoder has since registered its DMA beat inputs, so each of the 1,030 beat bits of its two read clients drives exactly one flop; not laid out again |
+| wdec | 26,204 after synthesis | 2,081 | first attempt stopped at CTS: 2,815 endpoints started at up to -321 ps of hold, and 15,208 hold buffers under a cap of 50% left -111 ps. The decoder has since registered its DMA beat inputs, so each of the 1,030 beat bits of its two read clients drives exactly one flop. The second attempt found 2,706 endpoints short of hold at CTS, worst -515 ps at the beat registers themselves, and repaired them with 31,510 hold buffers (17.6% more area); it was stopped by hand in the detailed placement after CTS, to give the machine to other work, so it is not counted as an attempt. Registering the inputs moved the hold repair onto one flop per bit but did not reduce it, because each port-fed flop still needs the whole insertion delay of the clock tree (see Known issues) |
 | cell | about 34,500 (estimate) | 1,018 | not laid out on the new RTL |
 | act | about 51,800 (estimate) | 1,028 | built from the act_lane abstract; not laid out |
 | act_lane | about 24,200 (estimate) | | block of act; not laid out |
 | dma_wfeed | 19,113 after synthesis, 4,354 hold buffers added at CTS | | block of dma, routed in 61 minutes: setup WNS +541.9 ps (WC), +1,110.1 ps (BC); hold WNS +46.7 ps (WC), +46.6 ps (BC); 0 router DRC violations, 0 unrouted nets; 3,122 um2 at 42%; abstract written |
-| dma_wrport | 13,637 after synthesis | | block of dma; first attempt stopped at CTS: the 11,367 hold buffers added for 2,670 port-fed endpoints (the client data goes to the intake queue and, past an empty queue, straight to the buffer RAMs) did not fit the die sized for the synthesized cells, and detailed placement failed (DPL-0036); not laid out |
+| dma_wrport | 13,637 after synthesis | | block of dma; first attempt stopped at CTS: the 11,367 hold buffers added for 2,670 port-fed endpoints (the client data goes to the intake queue and, past an empty queue, straight to the buffer RAMs) did not fit the die sized for the synthesized cells, and detailed placement failed (DPL-0036); not laid out again (see Known issues on the port timing model) |
 | dma | about 57,800 (estimate) | 6,159 | built from the dma_wfeed and dma_wrport abstracts; not laid out |
 
 ## Known issues
@@ -710,8 +758,14 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
 - The layout constraints time every port against the ideal clock, so each input-fed
   flop or RAM pin of a unit needs about 300 ps of hold delay against the unit's own
   clock tree at WC, paid in hold buffers (4,539 in the scheduler, 7,603 in the job
-  fetcher, over 15,000 in the weight decoder before it registered its beat inputs, whose kill, command and ready inputs still enter its logic directly). A neighbouring unit's flops sit on the
-  same balanced tree, so a model of the launch through that tree (a reference pin on
+  fetcher, over 15,000 in the weight decoder before it registered its beat inputs and
+  31,510 after, because its beat registers start 515 ps short of hold). Registering an
+  input moves the repair onto one flop per bit but does not shorten it. In the DMA
+  write port, a trial that registered the client beat cut the port-fed flops from 3,255
+  to 1,144, but it left the clients' write data almost never stalled, so the
+  backpressure cover points of the completion and state write data were no longer hit,
+  and it was not kept.
+  A neighbouring unit's flops sit on the same balanced tree, so a model of the launch through that tree (a reference pin on
   the unit's clock tree, or a virtual clock with its insertion delay) would remove most
   of them. It changes the sign-off constraints of every unit, so it waits for a run of
   all of them.
