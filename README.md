@@ -111,7 +111,10 @@ benches 35.7 minutes, with processor times of 35.2 and 33.0 minutes. `make cover
 a whole took 53.9 minutes in place of 66.0, every test passed, and the coverage data of
 each of the 43 tests was the same as before. Processor times
 of one and the same unit test differed by up to a third between the two runs, because
-the other cores were busy, so small differences say little.
+the other cores were busy, so small differences say little. Since these runs `make ci`
+also runs the whole mutation table in place of six of its rows, and that alone is
+estimated at 75 to 90 minutes on two cores, so `make ci` misses the limit there (see
+Known issues).
 
 The two benches are most of it. They are now built at gcc `-O1`, like the unit tests,
 in place of Verilator's `-Os`. Compiled one file at a time, the activation lanes' file
@@ -276,9 +279,8 @@ run of the row's own target on it. A miss is marked as one in the result.
 | random regression on new seeds, 201 to 600 at the pnr size and 201 to 304 at full size (170 seeds with a faulty tenant: 116 invalid descriptors, 123 weight row faults, 109 SLVERR jobs; 3,131 clean jobs), in four runs | 504 passed, none failed; 26.4 million cycles in all, the longest seed 234,544 cycles | none stated | `make regress REGRESS_FIRST=201 REGRESS_SEEDS=50 REGRESS_FULL_SEEDS=0`, then `REGRESS_FIRST=251 REGRESS_SEEDS=350 REGRESS_FULL_SEEDS=0`, `REGRESS_FIRST=201 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=4` and `REGRESS_FIRST=205 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=100` |
 | lint of the full and pnr builds | clean, with 8 waivers, each with its reason | Verilator -Wall and slang on each shipped build, every waiver with a reason (Requirements, Verification and sign-off) | `make lint` |
 | elaboration of the full and pnr builds, flat and with the hierarchy kept | no latch, loop, undriven or multiply driven net | no unintended latch, combinational loop, undriven or multiply driven net (Requirements, Verification and sign-off) | `make elab` |
-| CI time | missed: the last whole `make ci` took 48 minutes on four cores of the build machine shared with a layout run, and on two cores it took 82 minutes before the benches moved to `-O1` and the shared test queue; after that change lint, elaboration and coverage took 56 minutes on two cores, so the whole is about 72 minutes there with the proofs (13 minutes) and `make mutants-ci` (about 4 minutes) added, not timed as one run (see Build and test) | about half an hour, with coverage, formal and mutants added to lint, test and elab (Requirements, Verification and sign-off) | `make ci` |
-| mutation testing, first set of 30 deliberate test bugs (ten rows redrawn, seven after their lines were removed and three after slang refused them), the table run once on the current RTL and the redrawn rows on their own | 27 killed, 1 proved equivalent with eqy (m08), 2 waived as equivalent (m33, m68) | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
-| mutation testing, second set of 30 (m36 to m65, with m70 and m71 drawn for the two rows slang refused), top-level tests as killers where reasonable, run likewise | 28 killed, 1 proved equivalent with eqy (m60), 1 waived as equivalent (m42) | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason | `make mutants` |
+| CI time | missed: `make ci` with the whole mutation table was not timed as one run. Its parts ran side by side on the build machine: lint, elaboration and coverage took 45 minutes and `make formal-ci` 12 minutes on four cores, while the whole mutation table took 46 minutes on the other four. On two cores, lint, elaboration and coverage took 56 minutes and the proofs about 13 before the table joined CI, and the table alone is estimated at 75 to 90 minutes there, so the whole would take about 150 minutes, past the 120 minutes a CI run may take on such a machine (see Known issues) | about half an hour, with coverage, formal and mutants added to lint, test and elab (Requirements, Verification and sign-off) | `make ci` |
+| mutation testing, 67 one-line faults: two sets of 30 drawn with shuf, the rows drawn for those that did not build, and seven rows brought back (see Mutation testing), the whole table run as in `make ci` | 67 of 67 passed: 61 killed, 4 proved equivalent (m08, m60 and m72 with eqy, m33 with abc `dprove`), 2 waived as equivalent (m42, m68); 46 minutes on four cores | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
 | proofs at the proof size (2 lanes, 2 streams, 2 tenants, 2 slots, 2 layers, 2 frames) | no step before its wavefront predecessors: proved (k = 12); wait bound for a candidate without debt, at most one step of each other tenant: proved (k = 14); no burst outside its tenant's windows: proved (k = 4); window registers follow the register map: proved (k = 4); K nonzeros per row: decoder half proved (k = 1), MAC array half missed, undecided at 1,200 s, with a bounded check of it holding to depth 15 | every row consumes exactly K nonzeros, no beat leaves its tenant's windows, scheduler wait is bounded, no step starts before its wavefront predecessors, proved at small sizes (Requirements, Verification) | `make formal` |
 | line and branch coverage per unit, `make test` suite, one merged run | lines: every unit at 100%; branches: every unit at 95.5% or more (sched lowest), the nine misses listed with reasons; bins: all 128 hit; three unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job (INT8 LSTM, INT4 GRU, 3 frames) on the gate bench's own register script | PASS: every control output known at every edge after reset, memory image and completion record equal to the compressor's model; 1,577 cycles in 891 s; earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
@@ -417,7 +419,11 @@ for m52). A mutant that adds or drops a variable, such as an inverted reset, cha
 header that every file includes, and its bench is compiled in full. Top-level tests go
 first, and the rows of the slowest tests first.
 
-RUNRESULT
+The whole table ran on the current RTL through `make mutants` with `MUTANT_PROOF_SIZES=pnr`,
+as `make ci` runs it, with four copies at a time on four cores of the build machine while
+a coverage run used the other four: all 67 rows passed (61 killed, 4 proved equivalent,
+m08, m33, m60 and m72, and 2 waived, m42 and m68), in 46 minutes, with 4,669 of 7,975
+compiles served from the cache.
 
 ## Proofs
 
@@ -769,6 +775,11 @@ the tests. Failing tests are reported but do not fail `make test`. Beyond that l
   the unit's clock tree, or a virtual clock with its insertion delay) would remove most
   of them. It changes the sign-off constraints of every unit, so it waits for a run of
   all of them.
+- `make ci` runs the whole mutation table, as the requirements ask, and on a two-core
+  machine it is estimated at about 150 minutes, past the 120 minutes a CI run may take
+  there (see the CI time row of Measured results). The table's top-level rows dominate:
+  each top-level test builds its own cut-down bench unmutated, and a mutant that adds or
+  drops a variable compiles its bench in full.
 - The write port's `req_ready` follows `flush_start` within the cycle, because a
   memory-side reset must hold new requests back from its first edge (Besra-NPU
   interface, Memory-side reset). It is the only path left from an input of
