@@ -1,0 +1,416 @@
+=========================
+Besra-NPU implementation
+=========================
+
+We take the block through the OpenROAD flow on ASAP7 in two ways. ``make synth``
+synthesizes the whole full-size build (16 lanes by 64 streams) and times it before
+placement. ``make pnr`` lays out each unit on its own at the proof size, through
+routing, at the WC and BC corners. Both come from one flow config (``syn/config.mk``)
+and one set of constraints (``syn/constraint.sdc``), on one clock of 2,500 ps (400 MHz).
+Neither runs in CI, and the flow itself is not part of the repository.
+
+A figure below names the make target that measured it and says when it is not from the
+current RTL.
+
+Synthesis
+=========
+
+``make synth`` runs the flow through synthesis with ``syn/config_synth.mk``, which is
+``syn/config.mk`` with the full-size defines, and then ``syn/report``. The frontend is
+slang, and each unit is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC ran out of
+memory on the flat full-size design. ABC maps with its area script, because the speed
+script had not finished the full-size activation unit alone (330,000 gates) after 15
+minutes, where the area script took 8. Its paths can be somewhat slower than the speed
+script's.
+
+``syn/report`` prints the cells and area of every unit and times the netlist with
+OpenSTA at 2,500 ps at the WC corner, with the ten worst paths, the RAM macros and the
+flow's checks. Resets are left out of that timing, because they are not buffered before
+placement. No wire load is applied before placement, so the slack is optimistic by the
+wires.
+
+The last run mapped the full-size build in 81 minutes on four cores, and the flow found
+no latch, loop, unmapped cell or net with two drivers. Every path met setup, with a WNS
+of +822.9 ps (TNS 0) and the worst path at 1,654 ps, from the scheduler's step tag to its
+completion record. That run predates later changes to the scheduler (its layer choice
+as a generic tree, the weight check at dispatch and the finish-tag rule) and to the job
+fetcher, weight decoder, activation, cell and DMA units, so the figures of those six
+units are of earlier RTL. ``make synth`` has not been run on the current RTL.
+
+.. list-table:: Full-size synthesis, ``make synth``, earlier RTL of six units
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+   * - host_if
+     - 63,388
+     - 9,144
+   * - job_fetch
+     - 70,386
+     - 21,415
+   * - sched
+     - 148,987
+     - 19,565
+   * - dma
+     - 175,377
+     - 38,384
+   * - wdec
+     - 46,763
+     - 11,806
+   * - opbuf
+     - 75,705
+     - 106,169
+   * - mac
+     - 995,931
+     - 114,180
+   * - act
+     - 537,237
+     - 61,259
+   * - cell
+     - 393,048
+     - 46,103
+   * - state
+     - 33,706
+     - 16,799
+   * - contain
+     - 63,701
+     - 9,170
+   * - whole block
+     - 2,604,306
+     - 454,046
+
+The area includes 110 RAM macros, 82 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
+
+RAM macros
+==========
+
+Every RAM of the design sits behind one of two wrappers. ``bnp_ram_1p`` has one port
+with registered read data. With ``BNP_ASAP7_MACROS`` it is tiled from the platform's
+fakeram macros (64 x 256, 128 x 64 and 256 x 256), because synthesis refuses arrays over
+4,096 bits, and without it the wrapper is a behavioural model. An array below the
+smallest macro depth (64) stays in flops, which happens only at the proof size.
+``bnp_ram_1r1w`` has one write and one read port and is kept to arrays of at most 4,096
+bits, which synthesis maps to flops.
+
+The config lists the three macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a
+halo of 2 um. Their views come in one corner only, so the same macro timing is used at
+WC and BC. The simulation models of the macros for the gate-level run are our own.
+
+Layout
+======
+
+The pnr build (4 lanes by 8 streams) maps to about a million cells, because only the row
+engine shrinks in it and every per-tenant table keeps its 16 tenants. That is far past
+the 40,000 cells the flow routes as one block, so ``make pnr`` lays out each unit on its
+own at the proof size of the package (2 lanes, streams, tenants, slots, layers and
+frames). ``make pnr-UNIT`` runs one unit, with ``BNP_UNIT`` naming it in the config, and
+``syn/report --pnr`` then reads the routed unit at both corners. It prints the
+synthesized cells, setup and hold slack at WC and BC, area and utilization, the router's
+DRC count, unrouted nets and the macros placed with their sizes, and fails when a report
+is missing or a check fails.
+
+A unit's interface ports become plain ports of the block
+(``read_slang --allow-toplevel-iface-ports``). At the proof size arrays up to 8,192 bits
+below the smallest macro depth stay in flops. The job fetcher's layer table and the
+weight decoder's bias buffer are shallower than that depth at the proof size, so their
+RAMs are padded to 64 entries and are macros there as in the full build. The die is
+sized at 35% utilization with an aspect ratio of 1, and cells are placed at a density of
+0.60. The scheduler and the DMA unit place their pins one track apart, because their
+6,799 and 6,159 pins do not fit a die sized by utilization at the default of two.
+
+The RTL keeps each unit small at the proof size by holding in macro RAMs what a chip
+would hold in RAM and by sharing what one copy serves at the specified rate. The job
+fetcher keeps its layer table in two macro RAMs written once per layer, and carries
+only narrow fields through the layer pipeline. The weight decoder keeps its bias buffer
+in a macro RAM read ahead into two beat registers, and its weight beat queue reorders
+slot numbers rather than 512-bit beats. The activation and cell units size their output
+requantizers to their 16-bit inputs and read the output scale from the step queue by
+tag. The DMA unit has one window check for the five read clients and one for the two
+write clients. The activation unit (about 51,800 cells) and the DMA unit (about 57,800)
+still stay above 40,000, because what remains is the arithmetic of one row per cycle
+and the 512-bit data paths and queues of seven clients. Those two units are laid out
+from blocks.
+
+Detailed routing of one unit takes 40 minutes to two hours here and 4 to 12 GB of
+memory (the job fetcher's router reached 12.2 GB with six threads), so the units are run
+one at a time.
+
+Constraints and the port timing model
+-------------------------------------
+
+``syn/constraint.sdc`` defines one clock on ``clk`` and gives every input and output its
+own minimum and maximum delay. The AXI fabric and the reset synchronizer sit on the same
+clock outside the block, and the maximum delays give them 30% of the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock period
+     - 2,500 ps
+   * - input delay, maximum and minimum (resets included)
+     - 750 ps, 100 ps
+   * - output delay, maximum and minimum
+     - 750 ps, -50 ps
+   * - input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 4 fF
+
+The minimum input delay is the earliest fast-corner launch, and the minimum output
+delay is the receiving flop's hold time.
+
+Every layout figure in this document was measured with these delays taken against the
+ideal clock. The unit's own flops see the propagated tree, which after CTS is about
+300 ps later at WC once it is balanced with the macros. Every flop or RAM pin fed
+straight from a port therefore needs about 300 ps of hold delay, which the flow adds as
+hold buffers after CTS. A unit that takes 512-bit buses into queues and RAMs needs more
+of them than the resizer's default cap of 20% of its instances, so
+``syn/hold_repair.tcl``, sourced before CTS and before global routing, lifts the cap.
+Registering an input moves the repair onto one flop per bit but does not shorten it,
+because each port-fed flop still needs the whole insertion delay of the tree. A
+neighbouring unit's flops sit on the same balanced tree, so a model of the launch
+through that tree (a reference pin on the unit's clock tree, or a virtual clock with its
+insertion delay) would remove most of these buffers.
+
+Hold is repaired to 10 ps above zero (``HOLD_SLACK_MARGIN``), because the repair sees
+estimated wires and the routed ones can take a few picoseconds back. The job fetcher's
+routing left four RAM data pins 1.2 ps short at BC after the repair had met them on
+estimated wires. Sign-off still checks hold against zero. The units routed before the
+margin was set were repaired to zero and met hold after routing.
+
+Blocks of act and dma
+---------------------
+
+The activation and DMA units are laid out hierarchically. Their largest modules are
+blocks, laid out as units of their own from the same config and then placed in their
+parent as macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - in unit
+     - instances
+     - module
+     - cells
+   * - act_lane
+     - act
+     - 2
+     - ``bnp_act_lane``
+     - about 24,200 (estimate)
+   * - dma_wfeed
+     - dma
+     - 1
+     - ``bnp_dma_wfeed``
+     - 19,113 after synthesis
+   * - dma_wrport
+     - dma
+     - 2
+     - ``bnp_dma_wrport``
+     - 13,637 after synthesis, and 6 RAM macros of 64 x 256
+
+After its last stage, ``make pnr-BLOCK`` also writes the block's abstract with the
+flow's ``generate_abstract`` step. It is a LEF view and a timing model for each of WC and
+BC, taken from the routed block. ``make pnr-act`` and ``make pnr-dma`` place those
+abstracts as macros and route the rest of the unit together with the wiring between the
+blocks. Every block must therefore be laid out before its parent::
+
+   make pnr-act_lane pnr-act
+   make pnr-dma_wfeed pnr-dma_wrport pnr-dma
+
+The default ``PNR_UNITS`` of ``make pnr`` keeps that order. A parent run stops before
+the flow starts when an abstract of one of its blocks is missing, and names the file. A
+block changed after its parent has run needs the parent run again from synthesis,
+because the flow does not track the abstracts as inputs.
+
+In the parent's synthesis, ``syn/blocks.tcl`` turns every elaborated copy of a block into
+one black box with the block's name, so the block's RTL never reaches the parent's
+netlist. The frontend's own black-boxing cannot be used, because it refuses a module
+with an interface port, and the write port has one. For the same reason the block
+models stay out of ``ADDITIONAL_LIBS``, which only the fakeram views fill, and each
+corner reads only its own model of each block. The flow's ``BLOCKS`` mechanism is not
+used, because it expects a config per block and a single typical-corner model, while
+every run here comes from one config with two corners.
+
+A block routes on M2 to M5, and its power grid (``syn/pdn_block.tcl``) comes up on M5
+stripes. The parent's grid (``syn/pdn_parent.tcl``) runs M6 straps across the blocks
+and connects them to those stripes. The flow's macro placer places a parent's blocks
+with the same 2 um halo as the RAM macros, and the parent's die is sized at 35%
+utilization with the blocks counted at their full area.
+
+``syn/report --pnr`` counts only a parent's own cells, each block instance as one, so
+the cells of a whole unit are the parent's count plus each block's count once per
+instance. It lists the blocks among the macros placed, and fails when the blocks placed
+differ from those in the parent's netlist.
+
+Of the blocks only ``dma_wfeed`` has been routed, and no parent has. The chain was
+checked short of detailed routing with abstracts written from earlier stages of the
+blocks (the flow's ``ABSTRACT_SOURCE``). ``act`` ran through global routing on the
+abstract of the lane after its clock tree. Its clock tree was balanced to the lane's own
+insertion delay (188 to 220 ps at WC), so the parent's flops clock about 420 ps after
+the unit's inputs launch at the BC corner, and under the cap of that run the hold repair
+left 770 input paths failing (worst -423 ps). The cap is lifted since, but whether the
+hold buffers fit there has not been seen. ``dma`` ran through its floorplan on the
+abstracts of its placed blocks, where every signal pin of each block instance (1,317 on
+a write port, 635 of them from its interface port) was connected. The macro placer took
+about 30 minutes there, and the placement of the cells of ``dma`` is unchecked. An
+abstract written before the block's clock tree carries the clock pin of every flop on
+its clock port (643 fF on the lane), so only one written after it is fit for a parent's
+clock tree.
+
+The write port's ``req_ready`` follows ``flush_start`` within the cycle, because a
+memory-side reset must hold new requests back from its first edge (Besra-NPU interface,
+Memory-side reset). It is the only path left from an input of ``dma_wrport`` to one of
+its outputs, one gate from a reset-derived input, and no layout of the DMA unit has
+timed it yet.
+
+Results
+=======
+
+Every row below was measured by ``make pnr-UNIT`` at 2,500 ps under the port timing
+model against the ideal clock described above. A unit
+is routed when every net is routed with no router DRC violation. Cell counts marked as
+estimates are Yosys estimates of the current RTL, scaled by the ratio of the flow's
+count to the same estimate on earlier RTL, and the flow's own count replaces each when
+its unit is laid out.
+
+.. list-table:: Layout at the proof size, ``make pnr``, ports timed against the ideal clock
+   :header-rows: 1
+   :widths: 10 14 7 20 12 12 14 11
+
+   * - unit
+     - cells
+     - pins
+     - status
+     - setup WNS, WC / BC (ps)
+     - hold WNS, WC / BC (ps)
+     - area (um2), utilization
+     - macros
+   * - opbuf
+     - 3,399
+     - 1,477
+     - routed, every check met
+     - +978.5 / +1,341.7
+     - +43.2 / +40.9
+     - 6,886, 36%
+     - 4 of 64 x 256
+   * - mac
+     - 14,697
+     - 1,151
+     - routed, every check met
+     - +941.0 / +1,350.4
+     - +36.9 / +23.3
+     - 2,232, 37%
+     -
+   * - state
+     - 9,624
+     - 2,140
+     - routed, every check met
+     - +827.3 / +1,286.2
+     - +25.4 / +9.9
+     - 6,532, 36%
+     - 3 of 64 x 256, 1 of 128 x 64
+   * - contain
+     - 11,744
+     - 219
+     - routed, every check met
+     - +848.4 / +930.1
+     - +26.3 / +39.0
+     - 1,557, 36%
+     -
+   * - host_if
+     - 18,003
+     - 1,857
+     - routed, every check met
+     - +497.2 / +827.9
+     - +39.0 / +28.6
+     - 2,740, 39%
+     -
+   * - sched
+     - 23,076 after synthesis, and 4,539 hold buffers added at CTS
+     - 6,799
+     - routed in 96 minutes, every check met
+     - +423.9 / +729.4
+     - +48.6 / +24.1
+     - 3,603, 42%
+     -
+   * - job_fetch
+     - 23,696 after synthesis, and 7,603 hold buffers added at CTS
+     - 2,359
+     - routed in 2 hours 19 minutes (98 of them in detailed routing, 13.7 GB). Hold
+       missed at BC on four data pins of one layer table RAM, each fed from a flop, in
+       a run repaired to zero margin. To be run again with the 10 ps margin.
+     - +618.8 / +1,162.7
+     - +53.5 / -1.2
+     - 10,610, 38%
+     - 4 of 64 x 256
+   * - wdec
+     - 26,204 after synthesis
+     - 2,081
+     - not laid out. At CTS on the current RTL, 2,706 endpoints were short of hold,
+       worst -515 ps at the registered beat inputs, and the repair added 31,510 hold
+       buffers (17.6% more area). That run did not go past detailed placement. One
+       attempt on the RTL before the beat inputs were registered stopped at CTS with
+       hold unmet.
+     -
+     -
+     -
+     -
+   * - cell
+     - about 34,500 (estimate)
+     - 1,018
+     - not laid out on the current RTL
+     -
+     -
+     -
+     -
+   * - act
+     - about 51,800 (estimate)
+     - 1,028
+     - parent of act_lane, not laid out
+     -
+     -
+     -
+     -
+   * - act_lane
+     - about 24,200 (estimate)
+     -
+     - block of act, not laid out
+     -
+     -
+     -
+     -
+   * - dma
+     - about 57,800 (estimate)
+     - 6,159
+     - parent of dma_wfeed and dma_wrport, not laid out
+     -
+     -
+     -
+     -
+   * - dma_wfeed
+     - 19,113 after synthesis, and 4,354 hold buffers added at CTS
+     -
+     - block of dma, routed in 61 minutes, every check met, abstract written
+     - +541.9 / +1,110.1
+     - +46.7 / +46.6
+     - 3,122, 42%
+     -
+   * - dma_wrport
+     - 13,637 after synthesis
+     -
+     - block of dma, not laid out. In its one attempt the 11,367 hold buffers added at
+       CTS for 2,670 port-fed endpoints (the client data goes to the intake queue and,
+       past an empty queue, straight to the buffer RAMs) did not fit the die sized for
+       the synthesized cells, and detailed placement failed (DPL-0036).
+     -
+     -
+     -
+     - 6 of 64 x 256
+
+Every routed unit has every net routed and no router DRC violation. Of the eleven units,
+six are routed on the current RTL with every check met, and ``make pnr`` has not passed
+as a whole.
