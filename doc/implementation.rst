@@ -126,8 +126,10 @@ only narrow fields through the layer pipeline. The weight decoder keeps its bias
 in a macro RAM read ahead into two beat registers, and its weight beat queue reorders
 slot numbers rather than 512-bit beats. The activation and cell units size their output
 requantizers to their 16-bit inputs and read the output scale from the step queue by
-tag. The DMA unit has one window check for the five read clients and one for the two
-write clients. The activation unit (about 51,800 cells) and the DMA unit (about 57,800)
+tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
+The DMA unit has one window check for the five read clients (the weight stream first)
+and one for the two write clients, and each write port takes client beats through a
+two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit (about 57,800)
 still stay above 40,000, because what remains is the arithmetic of one row per cycle
 and the 512-bit data paths and queues of seven clients. Those two units are laid out
 from blocks.

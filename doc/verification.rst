@@ -132,7 +132,9 @@ fail the run.
 
 Benches and unit tests are compiled with gcc at ``-O1``, where Verilator's default is
 ``-Os``, because the DMA unit test with coverage built and ran faster at ``-O1`` than at
-``-Os`` or ``-O0``. Verilator groups each bench's classes into as many C++ files as it has build jobs. The
+``-Os`` or ``-O0``. Verilator groups each bench's classes into as many C++ files as it has
+build jobs. We keep that grouping, because the same files compiled apart took longer in
+all. The
 scheduler's unit tests compile at ``-O0``, because the model of its dependency board is
 one C++ function that gcc takes over ten minutes to optimize.
 
@@ -301,7 +303,14 @@ compressor predict.
 
 ``make test`` runs the fixed seeds 59, 143 and 166 in one simulation. The log names each
 seed (``case random_pnr_N``), and a failing seed is run alone with
-``make test-random_jobs SEED=N``. ``make regress`` runs many seeds, one simulation each.
+``make test-random_jobs SEED=N``. ``make regress`` runs many seeds, one simulation each,
+and closes with the count run and the failing seeds. The seeds 201 to 600 at the pnr size
+and 201 to 304 at full size ran in four runs of it::
+
+   make regress REGRESS_FIRST=201 REGRESS_SEEDS=50 REGRESS_FULL_SEEDS=0
+   make regress REGRESS_FIRST=251 REGRESS_SEEDS=350 REGRESS_FULL_SEEDS=0
+   make regress REGRESS_FIRST=201 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=4
+   make regress REGRESS_FIRST=205 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=100
 
 Resets
 ------
@@ -322,6 +331,22 @@ after release, and fails if no write waited.
 fault (read and write bus errors, window denial, field error and row fault) in each phase
 of a step, each followed by a clean job checked bit-exact, and ends with a stretch at
 90% memory back-pressure.
+
+Isolation
+---------
+
+``isolation`` runs three tenants. One of them submits an out-of-window pointer and a
+wrong K count, draws SLVERR on its weights, rings doorbells out of range and past its
+ring, and is reset in mid-job. Only that tenant may get error completions, none after
+its reset, and the other two tenants' jobs must end OK and bit-exact against the
+reference model. The model stands in for a second run without the faulting tenant.
+
+The test checks the other tenants' waits in the form that start-time fair queueing
+gives. While a tenant with steps of c_X array cycles waits, another tenant with steps of
+c_B runs at most 1 + c_X / c_B steps at equal weights. That equals the literal bound of
+one step per other tenant only for a tenant that gains work after idling, or whose
+neighbours have the longer steps, and the test counts the waits that exceed the literal
+bound.
 
 Accuracy
 ========
@@ -366,6 +391,8 @@ channel. From the first edge after reset it fails on any X or Z on a valid, a re
 the interrupt, and at the end it compares the whole memory image with the one that the
 compressor's integer model predicts. ``make gate-rtl`` runs the same bench on the RTL in
 Verilator. Note that the script is the gate bench's own, not one of the top-level tests.
+``make gate`` takes the netlist of the pnr flow's synthesis, runs that synthesis first
+when the netlist is missing, or takes the one that ``GATE_NETLIST`` names.
 
 Proofs
 ======
@@ -380,7 +407,8 @@ no counterexample within its depth and is never counted as a proof. A time-out, 
 a bounded result of a prove task or a log the runner cannot parse fails, unless the task
 is listed in ``dv/known_issues.txt`` as ``formal-<run>``, which reports it as known. Each
 task runs on one core (``sby -j 1``), ``FORMAL_JOBS`` at a time, for at most
-``FORMAL_LIMIT`` (1,200 s). ``make formal-ci`` gives the listed tasks 300 s.
+``FORMAL_LIMIT`` (1,200 s). A listed task gets ``FORMAL_KNOWN_LIMIT`` (by default the same),
+which ``make formal-ci`` cuts to 300 s.
 
 .. list-table::
    :header-rows: 1
@@ -444,7 +472,7 @@ from the next row to leave up to the next row to finish accumulating, and follow
 groups from there to the interface.
 
 The induction step of the MAC array half at k = 1 is still undecided at
-``FORMAL_LIMIT`` with bitwuzla, and it stays a listed failure. The per-row facts of the
+``FORMAL_LIMIT``, with bitwuzla, yices or PDR, and it stays a listed failure. The per-row facts of the
 hold and skid rows alone do not close in 300 s, while the same facts on the read stages
 close in 52 s. Until the proof closes, ``row_count_mac_bmc`` checks the property's own
 assertions from reset to depth 15, which takes in the first step reported OK (step 13
