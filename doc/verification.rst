@@ -60,7 +60,7 @@ the reference model, programs windows, weights and rings for each tenant, rings 
 doorbells batch by batch and collects the completion records. At the end the bench
 checks every job's completion record against the model's, the count of records and of
 completion writes, and the whole memory image outside the completion rings. For each
-tenant it reads ``ERR_STATUS`` (zero), ``DRING_HEAD`` and the ``ARRAY_CYCLES``,
+tenant of the case it reads ``ERR_STATUS`` (zero), ``DRING_HEAD`` and the ``ARRAY_CYCLES``,
 ``JOBS``, ``ERRORS`` and ``DENIALS`` counters. Protocol errors of either bus model and
 interrupt errors fail the test as well.
 
@@ -127,16 +127,21 @@ has a build of its own. ``TEST_JOBS`` tests run at once (half the cores by defau
 places of the queue, and unit tests start as soon as a place is free. The closing lines
 give every test's wall and processor seconds and the count ``N passed, N failed``.
 
-A test listed in ``dv/known_issues.txt`` that fails is reported as known and does not
-fail the run.
+Every build has assertions on and starts from random values
+(``--x-assign unique``, ``--x-initial unique`` and ``+verilator+rand+reset+2``), so
+nothing can pass on an initial value. A test passes when its simulation prints a line
+starting with ``PASS`` and exits cleanly, and its ``check`` script, where it has one,
+passes as well. A simulation still running after 3,000 s is stopped and fails. A test
+listed in ``dv/known_issues.txt`` that fails is reported as known and does not fail the
+run.
 
 Benches and unit tests are compiled with gcc at ``-O1``, where Verilator's default is
 ``-Os``, because the DMA unit test with coverage built and ran faster at ``-O1`` than at
 ``-Os`` or ``-O0``. Verilator groups each bench's classes into as many C++ files as it has
 build jobs. We keep that grouping, because the same files compiled apart took longer in
-all. The
-scheduler's unit tests compile at ``-O0``, because the model of its dependency board is
-one C++ function that gcc takes over ten minutes to optimize.
+all. The scheduler's unit tests compile at ``-O0``, because Verilator turns the
+scheduler's dependency board into one C++ function that gcc takes over ten minutes to
+optimize.
 
 In CI the suite runs only once, in the coverage build, where every test passes or fails
 as in ``make test`` and the coverage report follows. Note that a test whose result
@@ -200,8 +205,8 @@ in ``make test-full``.
    * - ``ram_1p``, ``ram_1r1w``
      - the RAM wrappers against an array model, with same-address collisions
    * - ``ref_model``, ``axi_bfm``
-     - the reference model against the compressor's integer model, and the
-       bus-functional models against each other
+     - the reference model against the compressor's integer model, and a self-test of
+       the bus-functional models
 
 Top-level tests
 ===============
