@@ -129,10 +129,10 @@ requantizers to their 16-bit inputs and read the output scale from the step queu
 tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
 The DMA unit has one window check for the five read clients (the weight stream first)
 and one for the two write clients, and each write port takes client beats through a
-two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit (about 57,800)
-still stay above 40,000, because what remains is the arithmetic of one row per cycle
-and the 512-bit data paths and queues of seven clients. Those two units are laid out
-from blocks.
+two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit (about
+57,800) still stay above 40,000, because what remains is the arithmetic of one row per
+cycle and the 512-bit data paths and queues of seven clients. Those two units are laid
+out from blocks.
 
 Detailed routing of one unit takes 40 minutes to two hours here and 4 to 12 GB of
 memory (the job fetcher's router reached 12.2 GB with six threads), so the units are run
