@@ -904,9 +904,15 @@ of ``bnp_job_fetch`` with its flop RAMs was too heavy to run to its end. m68 res
 control register of the MAC array to 1 in place of 0, which changes only what the
 accumulators add while reset is asserted. eqy cannot prove it, because the registers
 differ during reset, and a SymbiYosys proof from reset with abc pdr did not close in 15
-minutes. ``dprove``, which compares the outputs in every cycle from an all-zero state,
-finds them different 39 cycles in. That trace has not been examined, so whether the
-difference reaches an output while it is valid is not known.
+minutes. ``dprove``, which compares the outputs in every cycle from an all-zero state
+with reset free, finds a difference in frame 156 of a random trace. Replayed as a Yosys
+witness, the trace shows that the accumulators take the tree sum at each reset edge,
+and that the fault reaches a row only where the first weight group after a reset has
+its start-of-row flag low. The weight decoder never sends such a group, because it
+raises the flag wherever its in-row count is zero, and that count is reset with the
+array and at the start of every matrix. Such a group would also fail the array's own
+assertion ``a_acc_same_row``. No test that keeps to the group protocol can therefore
+kill m68. The waiver in ``dv/mutants/waived.tsv`` gives the trace frame by frame.
 
 Run time
 --------

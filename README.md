@@ -162,7 +162,7 @@ and one reason each. Beyond that list:
 - Use case 3's wait bound on the other tenants holds only in the start-time fair queueing form, in which a wait can see two shorter steps of one other tenant.
 - Use case 3's outputs are compared with the reference model, not with a second run without the faulting tenant.
 - The DMA window proof takes the window registers as free inputs, and the host window proof at two tenants folds tenants 2 and up onto 0 and 1.
-- Mutant m68 is waived as equivalent, though `dprove` finds the outputs differ 39 cycles from an all-zero start and that trace has not been examined.
+- Mutant m68 is waived on its reason: it reaches an output only after a weight group that breaks the group protocol, which is argued from the `dprove` trace but not proved.
 - Mutant m42 is waived on its reason, because the eqy proof of `bnp_job_fetch` was not run to its end.
 - The committed proof of m33 needs more than 13 GB at full size, so CI proves proved survivors at the pnr size only.
 - `make ci` with the whole mutation table is estimated at about 150 minutes on two cores, past the 120 minutes a CI run may take there.
