@@ -43,7 +43,6 @@ module bnp_act
   } out_kind_e;
 
   typedef struct packed {
-    logic valid;
     row_meta_t meta;
     logic [CHUNK_W-1:0] chunk;
     logic ends_step;
@@ -179,6 +178,8 @@ module bnp_act
   // Issue, one chunk per cycle. row.ready is a register: it is set for the cycle in
   // which the last chunk of the row in the hold register will issue, so a row leaves
   // the hold register exactly when its last chunk enters the pipeline.
+  logic [STAGES-1:0] item_valid_q;
+  logic [STAGES-1:0] item_valid_next;
   item_t [STAGES-1:0] item_q;
   item_t [STAGES-1:0] item_next;
   logic [CHUNK_W-1:0] chunk_q;
@@ -217,37 +218,38 @@ module bnp_act
     end
   end
 
-  // Item pipeline. Only the valid bits are reset, so the rest of an item is a plain
-  // enabled register.
+  // Item pipeline. The valid bits are kept apart from the payload, so only they are
+  // reset and the payload is a plain enabled register.
   always_comb begin
+    item_valid_next = item_valid_q;
     item_next = item_q;
     if (enable_q) begin
+      item_valid_next[0] = issue && row_live;
       item_next[0] = row_item;
-      item_next[0].valid = issue && row_live;
       item_next[0].chunk = chunk_q;
       for (int stage = 1; stage < STAGES; stage++) begin
+        item_valid_next[stage] = item_valid_q[stage-1];
         item_next[stage] = item_q[stage-1];
       end
     end
     for (int stage = 0; stage < STAGES; stage++) begin
       if (step.kill_valid && item_next[stage].meta.tag == step.kill_tag) begin
-        item_next[stage].valid = 1'b0;
+        item_valid_next[stage] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int stage = 0; stage < STAGES; stage++) begin
-      if (!rst_n) begin
-        item_q[stage].valid <= 1'b0;
-      end else begin
-        item_q[stage].valid <= item_next[stage].valid;
-      end
+    if (!rst_n) begin
+      item_valid_q <= '0;
+    end else begin
+      item_valid_q <= item_valid_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (enable_q) begin
-      for (int stage = 0; stage < STAGES; stage++) begin
-        item_q[stage][$bits(item_t)-2:0] <= item_next[stage][$bits(item_t)-2:0];
-      end
+      item_q <= item_next;
     end
   end
 
@@ -293,6 +295,7 @@ module bnp_act
   end
 
   // Output buffer
+  logic [FIFO_DEPTH-1:0] fifo_valid_q;
   item_t [FIFO_DEPTH-1:0] fifo_item_q;
   logic [FIFO_DEPTH-1:0][ACT_LANES-1:0][ACT_OUT_W-1:0] fifo_value_q;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count_q;
@@ -314,7 +317,7 @@ module bnp_act
         .x_shift(x_shift_0),
         .h_mult(h_mult_0),
         .h_shift(h_shift_0),
-        .r_write(item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r),
+        .r_write(item_valid_q[ST_R_OUT] && item_q[ST_R_OUT].gru_r),
         .r_write_chunk(item_q[ST_R_OUT].chunk),
         .scale_by_r(item_q[ST_SCALE].gru_n),
         .scale_chunk(item_q[ST_SCALE].chunk),
@@ -329,12 +332,12 @@ module bnp_act
   end
 
   // Output buffer
-  assign fifo_push = enable_q && item_q[ST_OUT].valid;
-  assign fifo_pop = fifo_count_q != '0 && (!fifo_item_q[fifo_read_q].valid || gate.ready);
+  assign fifo_push = enable_q && item_valid_q[ST_OUT];
+  assign fifo_pop = fifo_count_q != '0 && (!fifo_valid_q[fifo_read_q] || gate.ready);
   assign fifo_count_next = fifo_count_q + fifo_push - fifo_pop;
   assign next_enable = int'(fifo_count_next) < FIFO_DEPTH;
 
-  assign gate.valid = fifo_count_q != '0 && fifo_item_q[fifo_read_q].valid;
+  assign gate.valid = fifo_count_q != '0 && fifo_valid_q[fifo_read_q];
   assign gate.meta = fifo_item_q[fifo_read_q].meta;
   assign gate.chunk = fifo_item_q[fifo_read_q].chunk;
   assign gate.value = fifo_value_q[fifo_read_q];
@@ -345,6 +348,7 @@ module bnp_act
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fifo_valid_q <= '0;
       fifo_item_q <= '0;
       fifo_count_q <= '0;
       fifo_read_q <= '0;
@@ -352,6 +356,7 @@ module bnp_act
       enable_q <= 1'b1;
     end else begin
       if (fifo_push) begin
+        fifo_valid_q[fifo_write_q] <= 1'b1;
         fifo_item_q[fifo_write_q] <= item_q[ST_OUT];
         fifo_write_q <= fifo_write_q + 1'b1;
       end
@@ -361,11 +366,11 @@ module bnp_act
       for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
         if (step.kill_valid && fifo_item_q[entry].meta.tag == step.kill_tag &&
             !(fifo_push && entry == int'(fifo_write_q))) begin
-          fifo_item_q[entry].valid <= 1'b0;
+          fifo_valid_q[entry] <= 1'b0;
         end
       end
       if (fifo_push && step.kill_valid && item_q[ST_OUT].meta.tag == step.kill_tag) begin
-        fifo_item_q[fifo_write_q].valid <= 1'b0;
+        fifo_valid_q[fifo_write_q] <= 1'b0;
       end
       fifo_count_q <= fifo_count_next;
       enable_q <= next_enable;

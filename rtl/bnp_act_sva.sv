@@ -231,10 +231,10 @@ bind bnp_act bnp_act_sva u_act_sva (
     .fifo_count(fifo_count_q),
     .issue(issue),
     .issue_chunk(chunk_q),
-    .r_write(enable_q && item_q[ST_R_OUT].valid && item_q[ST_R_OUT].gru_r),
+    .r_write(enable_q && item_valid_q[ST_R_OUT] && item_q[ST_R_OUT].gru_r),
     .r_write_chunk(item_q[ST_R_OUT].chunk),
     .r_write_meta(item_q[ST_R_OUT].meta),
-    .r_read(enable_q && item_q[ST_SCALE].valid && item_q[ST_SCALE].gru_n),
+    .r_read(enable_q && item_valid_q[ST_SCALE] && item_q[ST_SCALE].gru_n),
     .r_read_chunk(item_q[ST_SCALE].chunk),
     .r_read_meta(item_q[ST_SCALE].meta)
 );
