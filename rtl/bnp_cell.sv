@@ -55,7 +55,6 @@ module bnp_cell
   } intake_e;
 
   typedef struct packed {
-    logic valid;
     logic [TAG_W-1:0] tag;
     logic [ROW_W-1:0] col;
     logic [CHUNK_W-1:0] chunk;
@@ -269,12 +268,13 @@ module bnp_cell
 
   // Item pipeline
   item_t take_item;
+  logic [STAGES-1:0] item_valid_q;
+  logic [STAGES-1:0] item_valid_next;
   item_t [STAGES-1:0] item_q;
   item_t [STAGES-1:0] item_next;
 
   always_comb begin
     take_item = '0;
-    take_item.valid = take;
     take_item.tag = gate_tag;
     take_item.col = gate_head.meta.index;
     take_item.chunk = gate_head.chunk;
@@ -295,33 +295,35 @@ module bnp_cell
   end
 
   always_comb begin
+    item_valid_next = item_valid_q;
     item_next = item_q;
     if (enable_q) begin
+      item_valid_next[0] = take;
       item_next[0] = take_item;
       for (int stage = 1; stage < STAGES; stage++) begin
+        item_valid_next[stage] = item_valid_q[stage-1];
         item_next[stage] = item_q[stage-1];
       end
     end
     for (int stage = 0; stage < STAGES; stage++) begin
       if (step.kill_valid && item_next[stage].tag == step.kill_tag) begin
-        item_next[stage].valid = 1'b0;
+        item_valid_next[stage] = 1'b0;
       end
     end
   end
 
   // Only the valid bits are reset
   always_ff @(posedge clk) begin
-    for (int stage = 0; stage < STAGES; stage++) begin
-      if (!rst_n) begin
-        item_q[stage].valid <= 1'b0;
-      end else begin
-        item_q[stage].valid <= item_next[stage].valid;
-      end
+    if (!rst_n) begin
+      item_valid_q <= '0;
+    end else begin
+      item_valid_q <= item_valid_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (enable_q) begin
-      for (int stage = 0; stage < STAGES; stage++) begin
-        item_q[stage][$bits(item_t)-2:0] <= item_next[stage][$bits(item_t)-2:0];
-      end
+      item_q <= item_next;
     end
   end
 
@@ -511,7 +513,7 @@ module bnp_cell
   end
 
   // Column assembly
-  assign column_write = enable_q && item_q[ST_SCALED].valid;
+  assign column_write = enable_q && item_valid_q[ST_SCALED];
   assign column_done  = column_write && item_q[ST_SCALED].chunk == LAST_CHUNK;
   assign column_send  = col.valid && col.ready;
 

@@ -195,6 +195,6 @@ bind bnp_cell bnp_cell_sva u_cell_sva (
     .enable(enable_q),
     .column_write(column_write),
     .write_full(column_q[write_sel_q].full),
-    .hq_used(enable_q && item_q[ST_HQ].valid && item_q[ST_HQ].from_hq),
+    .hq_used(enable_q && item_valid_q[ST_HQ] && item_q[ST_HQ].from_hq),
     .hq_fits(hq_fits)
 );
