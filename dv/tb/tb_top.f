@@ -10,3 +10,4 @@ dv/tb/bnp_irq_mon.sv
 dv/tb/bnp_regs_dpi.c
 dv/tb/bnp_top_cov.sv
 dv/tb/tb_top.sv
+dv/tb/tb_top.vlt
