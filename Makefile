@@ -15,16 +15,20 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 all: lint test elab
 
-# CI: lint and elaboration side by side, then the make test suite once with coverage, one
-# test per core (each test passes or fails exactly as in make test, and the coverage
-# report follows), then the proofs and the whole mutant table. Every step runs, and any
-# failed step fails ci.
+# CI: lint and elaboration side by side, then the make test suite once with coverage (one
+# test per core, each passing or failing exactly as in make test, and the coverage report
+# after it) beside the proofs, then the whole mutant table. The proofs run one at a time
+# at normal priority, because their limits are wall-clock limits, and the coverage run is
+# niced, so it takes the second core and whatever the proofs leave. Every step runs, and
+# any failed step fails ci.
 ci:
-	@status=0; \
+	@status=0; mkdir -p $(BUILD); \
 	$(MAKE) --no-print-directory -j 2 lint elab || { echo "ci: lint or elab failed"; status=1; }; \
-	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} $(MAKE) --no-print-directory coverage || \
+	$(MAKE) --no-print-directory formal-ci FORMAL_JOBS=1 >$(BUILD)/formal-ci.log 2>&1 & proofs=$$!; \
+	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} nice -n 10 $(MAKE) --no-print-directory coverage || \
 	  { echo "ci: coverage failed"; status=1; }; \
-	$(MAKE) --no-print-directory formal-ci || { echo "ci: formal-ci failed"; status=1; }; \
+	wait $$proofs; proved=$$?; cat $(BUILD)/formal-ci.log; \
+	[ $$proved = 0 ] || { echo "ci: formal-ci failed"; status=1; }; \
 	MUTANT_PROOF_SIZES=pnr $(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
 	exit $$status
 
