@@ -18,8 +18,9 @@ Testbench
 
 The top-level bench (``dv/tb/tb_top.sv``) instantiates ``bnp_top`` with its flat ports,
 one bus-functional model on each port, the reference model and the cover groups. It is
-built once per size with Verilator, and every top-level test of that size runs on the
-same build. A test is at the pnr size (4 lanes by 8 streams) when its ``flags`` file
+built once per size with Verilator, with the bodies of the tests that run at that size,
+and every top-level test of that size runs on the same build. ``dv/tb/build_top`` writes
+the list of bodies into the build folder, so a run of one test builds that body alone. A test is at the pnr size (4 lanes by 8 streams) when its ``flags`` file
 holds ``+define+BNP_PNR``, and at full size (16 by 64) otherwise. The test body is a
 task ``test_NAME`` in ``dv/top/NAME/test_NAME.svh``, inside a named block that keeps its
 parameters, helpers and monitors apart from the other tests, and ``+test=NAME`` picks
@@ -137,9 +138,14 @@ run.
 
 Benches and unit tests are compiled with gcc at ``-O1``, where Verilator's default is
 ``-Os``, because the DMA unit test with coverage built and ran faster at ``-O1`` than at
-``-Os`` or ``-O0``. Verilator groups each bench's classes into as many C++ files as it has
-build jobs. We keep that grouping, because the same files compiled apart took longer in
-all. The scheduler's unit tests compile at ``-O0``, because Verilator turns the
+``-Os`` or ``-O0``. A top-level bench with more than eight bodies is the exception. Its
+own classes (the bench, the models and the test bodies, kept out of the design by
+``dv/tb/tb_top.vlt``) are compiled apart from the design at ``-O0``, because the bodies
+are large coroutines that took seven times as long at ``-O1`` and spend their time
+waiting on the design. The design stays at ``-O1``. With coverage, this cut the
+processor time of the pnr bench build from 1,643 s to 379 s and of the full bench from
+1,544 s to 217 s. Keeping the bench classes apart costs run time, though: ``accuracy``
+ran in 98 s on the new pnr bench against 82 s on one built the old way. The scheduler's unit tests compile at ``-O0``, because Verilator turns the
 scheduler's dependency board into one C++ function that gcc takes over ten minutes to
 optimize.
 
@@ -696,7 +702,7 @@ the RTL, given as its file, line, old text, new text and the test that must catc
 with its unit and its class (34 control, 33 datapath). No row is ever applied to the RTL
 itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has
 slang elaborate the copy at both sizes, and runs the row's test there. For a top-level
-test the copy's bench keeps only that test's body, which builds several times faster.
+test the copy's bench holds only that test's body, which builds several times faster.
 A failed check or assertion of the test, or its cycle watchdog, kills a mutant. A build
 error or a wall-clock time-out does not.
 
@@ -722,6 +728,14 @@ the pnr size. A row's killer was set by hand before the run where another test r
 its line (m38, m39, m41, m44, m47, m59, m64), and after the run where the named test
 missed the fault but another existing test checks it (m41, m45, m46, m48, m59). m54 is
 killed by ``addr_carry``, a test written for it.
+
+Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
+m65) name the unit test of their unit, the pnr-size one where there are two, in place
+of the top-level test they were drawn with. Each was run against that unit test and
+killed by a testbench check, an assertion or the cycle watchdog, and a unit bench builds
+in seconds where a top-level bench takes minutes. m54 keeps ``addr_carry`` because it
+survives ``opbuf_pnr``, and m42 and m60 keep their top-level tests because no test can
+kill them (see Equivalent survivors).
 
 A row leaves the table only when it does not build or its line is gone. It stays as a
 ``# left`` comment line with its reason and the row drawn in its place, and
@@ -919,14 +933,16 @@ Run time
 
 The runner builds every copy with ccache, with its cache under ``build/mutants/ccache``,
 so each run starts empty. A test's unmutated run fills the cache before its rows start.
-The copies' Verilator builds keep the generated C++ files apart and split them at 3,000
-statements, so a mutated bench recompiles only the files that its mutant changes (2 of
-190 for m52). A mutant that adds or drops a variable, such as an inverted reset, changes
-the header that every file includes, and its bench is compiled in full. Top-level tests
-go first, and the rows of the slowest tests first.
+The copies' Verilator builds keep the generated C++ files apart, split them at 3,000
+statements and leave out Verilator's dataflow optimizer, which numbers its temporaries
+across the whole model. A mutated bench then recompiles only the files that its mutant
+changes (2 of 79 for m36 on its unit bench). A mutant that adds or drops a variable, or
+inverts a reset, still changes the header that every file includes, and its bench is
+compiled in full. Top-level tests go first, one unmutated run at a time so that the
+later ones take the design's files from the cache, and then the rows of the slowest
+tests first.
 
-The whole table ran on the current RTL through ``make mutants`` with
-``MUTANT_PROOF_SIZES=pnr``, as ``make ci`` runs it, four copies at a time on four cores
-while a coverage run used four others. All 67 rows passed (61 killed, 4 proved
-equivalent and 2 waived) in 46 minutes, with 4,669 of 7,975 compiles served from the
-cache.
+The whole table ran on two cores with an empty cache
+(``MUTANT_PROOF_SIZES=pnr taskset -c 4,5 make mutants JOBS=2``, as ``make ci`` runs
+it, while other work shared the machine). All 67 rows passed (61 killed, 4 proved
+equivalent and 2 waived) in 1,176 s, with 3,028 of 4,434 compiles served from the cache.
