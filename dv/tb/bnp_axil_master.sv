@@ -35,6 +35,7 @@ module bnp_axil_master (
   longint writes = 0;
   longint reads = 0;
   longint protocol_errors = 0;
+  longint response_errors = 0;
   longint last_write_cycle = 0;
 
   logic b_held;
@@ -91,6 +92,15 @@ module bnp_axil_master (
     r_payload <= {rdata, rresp};
   endtask
 
+  function automatic string resp_name(logic [1:0] resp);
+    case (resp)
+      2'b00: return "OKAY";
+      2'b01: return "EXOKAY";
+      2'b10: return "SLVERR";
+      default: return "DECERR";
+    endcase
+  endfunction
+
   function automatic int pick(int limit);
     return limit > 0 ? int'($urandom_range(limit)) : 0;
   endfunction
@@ -104,7 +114,7 @@ module bnp_axil_master (
   endtask
 
   task automatic write(input logic [16:0] addr, input logic [31:0] data, output logic [1:0] resp,
-                       input logic [3:0] strobe = 4'hF, input bit immediate = 0);
+                       input logic [3:0] strobe = 4'hF, input bit immediate = 0, input logic [1:0] want = OKAY);
     int aw_delay = immediate ? 0 : pick(skew_max);
     int w_delay = immediate ? 0 : pick(skew_max);
     int b_delay = immediate ? 0 : pick(backpressure_max);
@@ -145,6 +155,11 @@ module bnp_axil_master (
       if (++waited > timeout) $fatal(1, "AXI4-Lite write to %h not answered", addr);
     end
     resp = bresp;
+    if (resp != want) begin
+      response_errors++;
+      $error("AXI4-Lite write of %h (strobes %b) to %h answered %s, expected %s", data, strobe, addr,
+             resp_name(resp), resp_name(want));
+    end
     @(negedge clk);
     bready = 0;
     parked_time = $time;
@@ -190,11 +205,10 @@ module bnp_axil_master (
     busy = 0;
   endtask
 
-  // Register access by header name, failing on an error response
-  task automatic reg_write(input int unsigned addr, input logic [31:0] data);
+  // Register access by header name, failing on any response but the expected one
+  task automatic reg_write(input int unsigned addr, input logic [31:0] data, input logic [1:0] want = OKAY);
     logic [1:0] resp;
-    write(17'(addr), data, resp);
-    if (resp != OKAY) $error("write of %h to %h answered %0d", data, addr, resp);
+    write(17'(addr), data, resp, 4'hF, 0, want);
   endtask
 
   task automatic reg_read(input int unsigned addr, output logic [31:0] data);

@@ -143,8 +143,8 @@ endtask
 
 task automatic expect_slverr_write(int unsigned addr, logic [31:0] data, string what);
   logic [1:0] resp;
-  lite.write(17'(addr), data, resp);
-  check(resp == 2'b10, $sformatf("%s: write to %h answered %0d", what, addr, resp));
+  $display("%s: write of %h to %h must answer SLVERR", what, data, addr);
+  lite.write(17'(addr), data, resp, 4'hF, 0, 2'b10);
 endtask
 
 task automatic read_tenant(int tenant, string name, output logic [31:0] value);
