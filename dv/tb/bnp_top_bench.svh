@@ -233,6 +233,48 @@ always @(posedge clk) begin
   end
 end
 
+// Expected ERR_STATUS of every tenant. A block reset clears it, and so do an accepted tenant
+// reset and an accepted W1C write for their bits. A record with a status other than 0 adds
+// JOB_ERROR, and a test adds the bits of any other fault it causes with expect_err_status.
+logic [31:0] want_err_status[16];
+logic [16:0] lite_write_addr;
+logic [31:0] lite_write_bits;
+
+function automatic void expect_err_status(int tenant, logic [31:0] bits);
+  want_err_status[tenant] |= bits;
+endfunction
+
+function automatic void lite_write_done(logic [16:0] addr, logic [31:0] bits);
+  for (int tenant = 0; tenant < 16; tenant++) begin
+    if (addr == 17'(tenant_reg(tenant, "ERR_STATUS"))) want_err_status[tenant] &= ~bits;
+    if (addr == 17'(regs("RESET")) && bits[tenant]) want_err_status[tenant] = 0;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (want_err_status[tenant]) want_err_status[tenant] = 0;
+  end else begin
+    if (s_axil_awvalid && s_axil_awready) lite_write_addr = s_axil_awaddr;
+    if (s_axil_wvalid && s_axil_wready) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        lite_write_bits[8*lane+:8] = s_axil_wstrb[lane] ? s_axil_wdata[8*lane+:8] : 8'h00;
+      end
+    end
+    if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00) lite_write_done(lite_write_addr, lite_write_bits);
+  end
+end
+
+// Every tenant's ERR_STATUS against the bits the test expects
+task automatic check_err_status(string what);
+  for (int tenant = 0; tenant < 16; tenant++) begin
+    logic [31:0] value;
+    lite.reg_read(tenant_reg(tenant, "ERR_STATUS"), value);
+    check(value == want_err_status[tenant], $sformatf("%s: ERR_STATUS of tenant %0d reads %h, expected %h", what,
+                                                      tenant, value, want_err_status[tenant]));
+  end
+endtask
+
 // Case files, the reference image and the completion records
 bnp_job_list list;
 bnp_mem_image expected_image;
@@ -348,6 +390,7 @@ endfunction
 // Reads the new records of a tenant from its ring and frees them
 task automatic take_records(int tenant);
   logic [31:0] producer;
+  logic [31:0] readback;
   int info = list.find_tenant(tenant);
   int size = list.tenants[info].cring_size;
   lite.reg_write(tenant_reg(tenant, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
@@ -363,9 +406,15 @@ task automatic take_records(int tenant);
     check(mem.image.read_le(base + 8, 8) == 0, $sformatf("reserved bytes of record %0h", record.job_id));
     check(!got_records.exists(record.job_id), $sformatf("second record for job %0h", record.job_id));
     got_records[record.job_id] = record;
+    if (record.status != ST_OK) expect_err_status(tenant, regs("ERR_JOB_ERROR"));
     consumed[tenant] = (consumed[tenant] + 1) % size;
   end
   lite.reg_write(tenant_reg(tenant, "CRING_CONS"), 32'(consumed[tenant]));
+
+  // A consumer index that is dropped reads back unchanged and sets CONS_RANGE
+  lite.reg_read(tenant_reg(tenant, "CRING_CONS"), readback);
+  check(readback == 32'(consumed[tenant]), $sformatf("CRING_CONS of tenant %0d reads %0d after a write of %0d", tenant,
+                                                     readback, consumed[tenant]));
 endtask
 
 // Waits for the given number of new records over the tenants in the mask
@@ -431,6 +480,7 @@ task automatic check_results();
     check_counter(tenant, "ERRORS_LO", 0);
     check_counter(tenant, "DENIALS_LO", 0);
   end
+  check_err_status("check_results");
   check(mem.protocol_errors == 0, "AXI4 protocol errors");
   check(lite.protocol_errors == 0, "AXI4-Lite protocol errors");
   check(irq_mon.errors == 0, "interrupt errors");
@@ -455,6 +505,9 @@ task automatic run_case(longint limit_per_batch);
 endtask
 
 task automatic finish(string name);
+  check_err_status(name);
+  check(lite.response_errors == 0, $sformatf("%0d AXI4-Lite writes answered other than expected",
+                                             lite.response_errors));
   if (errors != 0) $fatal(1, "%0d checks failed", errors);
   $display("PASS %s", name);
   $finish;

@@ -267,6 +267,7 @@ task automatic check_outcome(logic [15:0] clean);
   end
   mismatches = compare_images(mem.image, expected_image, skip_ranges);
   check(mismatches == 0, $sformatf("%0d bytes of memory differ from the reference model", mismatches));
+  check_err_status("check_outcome");
   for (int tenant = 0; tenant < 16; tenant++) begin
     logic [31:0] value;
     if (!clean[tenant]) continue;

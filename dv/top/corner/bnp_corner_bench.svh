@@ -189,6 +189,7 @@
       check_counter(tenant, "ERRORS_LO", 0);
       check_counter(tenant, "DENIALS_LO", 0);
     end
+    check_err_status(case_name);
     check(mem.protocol_errors == 0, "AXI4 protocol errors");
     check(lite.protocol_errors == 0, "AXI4-Lite protocol errors");
     check(irq_mon.errors == 0, "interrupt errors");
