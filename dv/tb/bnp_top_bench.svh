@@ -267,12 +267,15 @@ end
 
 // Every tenant's ERR_STATUS against the bits the test expects
 task automatic check_err_status(string what);
+  string faulted = "";
   for (int tenant = 0; tenant < 16; tenant++) begin
     logic [31:0] value;
     lite.reg_read(tenant_reg(tenant, "ERR_STATUS"), value);
     check(value == want_err_status[tenant], $sformatf("%s: ERR_STATUS of tenant %0d reads %h, expected %h", what,
                                                       tenant, value, want_err_status[tenant]));
+    if (want_err_status[tenant] != 0) faulted = {faulted, $sformatf(" %0d:%h", tenant, want_err_status[tenant])};
   end
+  $display("%s: ERR_STATUS of 16 tenants checked, expected zero except%s", what, faulted == "" ? " none" : faulted);
 endtask
 
 // Case files, the reference image and the completion records
