@@ -175,6 +175,7 @@ task automatic completion_lineup(int job);
     got.layer = int'(mem.image.read_le(base + 6, 1));
     got.frame = int'(mem.image.read_le(base + 7, 1));
     read_tenant(tenant, "ERR_STATUS", value);
+    expect_err_status(tenant, regs("ERR_JOB_ERROR") | (got.job_id == 0 ? regs("ERR_CPL_WRITE") : 0));
     if (got.job_id == 0) begin
       lost++;
       want_records.delete(job_id);

@@ -262,6 +262,7 @@ if (1) begin : doorbell_regs
     expect_errors(0, errors_count, "doorbell 3 to 1");
 
     lite.reg_write(tenant_reg(TENANT, "DRING_TAIL"), 3);
+    expect_err_status(TENANT, regs("ERR_DB_OVERRUN"));
     errors_count++;
     expect_tenant(TENANT, "DRING_TAIL", 1);
     expect_errors(regs("ERR_DB_OVERRUN"), errors_count, "doorbell 1 to 3 with head 3");
@@ -270,12 +271,14 @@ if (1) begin : doorbell_regs
     expect_errors(0, errors_count, "ERR_STATUS W1C");
 
     lite.reg_write(tenant_reg(TENANT, "DRING_TAIL"), RING);
+    expect_err_status(TENANT, regs("ERR_DB_RANGE"));
     errors_count++;
     expect_tenant(TENANT, "DRING_TAIL", 1);
     expect_errors(regs("ERR_DB_RANGE"), errors_count, "doorbell equal to the size");
     expect_err_irq("DB_RANGE");
 
     lite.reg_write(tenant_reg(TENANT, "DRING_TAIL"), 0);
+    expect_err_status(TENANT, regs("ERR_DB_OVERRUN"));
     errors_count++;
     expect_tenant(TENANT, "DRING_TAIL", 1);
     expect_errors(regs("ERR_DB_RANGE") | regs("ERR_DB_OVERRUN"), errors_count, "doorbell 1 to 0 with head 3");
@@ -291,11 +294,13 @@ if (1) begin : doorbell_regs
 
     // Consumer index past the size or past the producer
     lite.reg_write(tenant_reg(TENANT, "CRING_CONS"), RING);
+    expect_err_status(TENANT, regs("ERR_CONS_RANGE"));
     expect_tenant(TENANT, "CRING_CONS", 3);
     expect_errors(regs("ERR_CONS_RANGE"), errors_count, "CRING_CONS equal to the size");
     expect_err_irq("CONS_RANGE");
     lite.reg_write(tenant_reg(TENANT, "ERR_STATUS"), 32'hFFFF_FFFF);
     lite.reg_write(tenant_reg(TENANT, "CRING_CONS"), 0);
+    expect_err_status(TENANT, regs("ERR_CONS_RANGE"));
     expect_tenant(TENANT, "CRING_CONS", 3);
     expect_errors(regs("ERR_CONS_RANGE"), errors_count, "CRING_CONS past the producer");
     expect_err_irq("CONS_RANGE past the producer");

@@ -308,6 +308,7 @@ if (1) begin : isolation
     ring_doorbell(OFFENDER, 9);
     lite.reg_write(tenant_reg(OFFENDER, "DRING_TAIL"), RING);
     lite.reg_write(tenant_reg(OFFENDER, "DRING_TAIL"), 6);
+    expect_err_status(OFFENDER, regs("ERR_DB_RANGE") | regs("ERR_DB_OVERRUN"));
     expect_tenant(OFFENDER, "DRING_TAIL", 9);
     expect_tenant(OFFENDER, "DRING_HEAD", 6);
     read_tenant(OFFENDER, "ERR_STATUS", value);

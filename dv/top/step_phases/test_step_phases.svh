@@ -70,6 +70,7 @@ if (1) begin : step_phases
                                    got.job_id, got.status, got.field, got.layer, got.frame, want.job_id, want.status,
                                    want.field, want.layer, want.frame));
     end
+    expect_err_status(OTHER, want_errors);
     read_tenant(OTHER, "ERR_STATUS", value);
     check(value == want_errors, $sformatf("ERR_STATUS of tenant %0d reads %h, expected %h", OTHER, value, want_errors));
     consumed[OTHER] = (consumed[OTHER] + 1) % size;

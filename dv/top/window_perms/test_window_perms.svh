@@ -117,6 +117,8 @@ if (1) begin : window_perms
     lite.reg_read64(tenant_reg(TENANT, "ERRORS_LO"), errors_after);
     read_tenant(TENANT, "ERR_STATUS", err_status);
     read_tenant(TENANT, "INT_STATUS", int_status);
+    if (outcome == RECORD_DENIED) expect_err_status(TENANT, regs("ERR_CPL_WRITE"));
+    if (outcome == DENIED || outcome == DESC_DENIED) expect_err_status(TENANT, regs("ERR_JOB_ERROR"));
 
     if (outcome == RECORD_DENIED) begin
       check(mem.image.read_le(slot_addr, 8) == expected_image.read_le(slot_addr, 8) &&
