@@ -36,8 +36,9 @@ it at run time.
    * - AXI4-Lite master
      - ``bnp_axil_master``
      - Register reads and writes by header name, with random skew between address and
-       data and random back-pressure on the responses. It fails the test on an error
-       response where none is expected, and checks the slave's response rules (payload
+       data and random back-pressure on the responses. Every write carries the
+       response it expects (OKAY unless the test asks for SLVERR), and any other
+       response fails the test. It also checks the slave's response rules (payload
        held until ready, no response without a request, none during reset).
    * - AXI4 memory
      - ``bnp_axi_mem``
@@ -61,8 +62,16 @@ the reference model, programs windows, weights and rings for each tenant, rings 
 doorbells batch by batch and collects the completion records. At the end the bench
 checks every job's completion record against the model's, the count of records and of
 completion writes, and the whole memory image outside the completion rings. For each
-tenant of the case it reads ``ERR_STATUS`` (zero), ``DRING_HEAD`` and the ``ARRAY_CYCLES``,
-``JOBS``, ``ERRORS`` and ``DENIALS`` counters. Protocol errors of either bus model and
+tenant of the case it reads ``DRING_HEAD`` and the ``ARRAY_CYCLES``, ``JOBS``, ``ERRORS``
+and ``DENIALS`` counters. After every consumer write the bench reads ``CRING_CONS`` back.
+
+The bench keeps an expected ``ERR_STATUS`` for all 16 tenants and compares every
+tenant's register with it at each check and at the end of the test. JOB_ERROR is
+expected once the bench has taken a record whose status is not OK, and a test adds the
+bits of the faults it causes on purpose (a doorbell out of range or past the ring, a
+consumer index out of range, a lost completion record). A block reset, an accepted
+``RESET`` write of the tenant and the write-one-to-clear writes clear the expected bits
+as the register map says. Protocol errors of either bus model and
 interrupt errors fail the test as well.
 
 The bench also checks the ports around the block reset at every edge. From the second
