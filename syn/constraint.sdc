@@ -14,15 +14,23 @@ set input_min 100
 set output_max [expr {0.3 * $clk_period}]
 set output_min -50
 
+# Port reference
+# Port delays are taken from the clock at a flop of the unit's own tree, because the
+# flops that launch and capture them in the neighbouring units hang on the same
+# balanced tree and see the same insertion delay at each corner.
+set clock_pins [lmap pin [all_registers -edge_triggered -clock_pins] {
+  list [get_full_name $pin] $pin
+}]
+set reference [lindex [lsort -index 0 $clock_pins] 0 1]
+
 set inputs [all_inputs -no_clocks]
 
 # Inputs, resets included
-set_input_delay -clock clk -max $input_max $inputs
-set_input_delay -clock clk -min $input_min $inputs
+set_input_delay -clock clk -reference_pin $reference -max $input_max $inputs
+set_input_delay -clock clk -reference_pin $reference -min $input_min $inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 
 # Outputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -max $output_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
 set_load 4 [all_outputs]
-
