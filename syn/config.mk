@@ -110,5 +110,3 @@ export PLACE_DENSITY = 0.60
 # four RAM data pins 1.2 ps short at BC after repair had met them. Sign-off still
 # checks hold against zero.
 export HOLD_SLACK_MARGIN = 10
-export PRE_CTS_TCL = $(BNP_ROOT)/syn/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BNP_ROOT)/syn/hold_repair.tcl
