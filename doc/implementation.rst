@@ -164,24 +164,22 @@ clock outside the block, and the maximum delays give them 30% of the cycle.
 The minimum input delay is the earliest fast-corner launch, and the minimum output
 delay is the receiving flop's hold time.
 
-Every layout figure in this document was measured with these delays taken against the
-ideal clock. The unit's own flops see the propagated tree, which after CTS is about
-300 ps later at WC once it is balanced with the macros. Every flop or RAM pin fed
-straight from a port therefore needs about 300 ps of hold delay, which the flow adds as
-hold buffers after CTS. A unit that takes 512-bit buses into queues and RAMs needs more
-of them than the resizer's default cap of 20% of its instances, so
-``syn/hold_repair.tcl``, sourced before CTS and before global routing, lifts the cap.
-Registering an input moves the repair onto one flop per bit but does not shorten it,
-because each port-fed flop still needs the whole insertion delay of the tree. A
-neighbouring unit's flops sit on the same balanced tree, so a model of the launch
-through that tree (a reference pin on the unit's clock tree, or a virtual clock with its
-insertion delay) would remove most of these buffers.
+Every delay is taken against the clock as it arrives at the unit's own flops, not
+against the ideal clock. The SDC picks the clock pin of one of the unit's flops (the
+first by name) and gives it to every ``set_input_delay`` and ``set_output_delay`` as
+``-reference_pin``. Before CTS that pin has no latency and the model is the usual one.
+After CTS the launch of every input and the capture of every output move with the
+insertion delay of the unit's tree at each corner, because in the chip the flops of the
+neighbouring units that drive and take these ports hang on the same balanced tree.
+Timed against the ideal clock instead, every flop or RAM pin fed from a port would need
+hold buffers for the whole insertion delay (about 300 ps at WC), and every input path
+would get the same amount as a setup credit that the chip does not have. ``syn/report
+--pnr`` fails when the routed unit's SDC has lost the reference pin on any port.
 
 Hold is repaired to 10 ps above zero (``HOLD_SLACK_MARGIN``), because the repair sees
-estimated wires and the routed ones can take a few picoseconds back. The job fetcher's
-routing left four RAM data pins 1.2 ps short at BC after the repair had met them on
-estimated wires. Sign-off still checks hold against zero. The units routed before the
-margin was set were repaired to zero and met hold after routing.
+estimated wires and the routed ones can take a few picoseconds back. Sign-off checks
+hold against zero. The resizer's default cap on hold buffers (20% of the instances) is
+kept.
 
 Blocks of act and dma
 ---------------------
