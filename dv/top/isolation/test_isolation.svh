@@ -212,6 +212,107 @@ if (1) begin : isolation
              tenant, own.size(), longest, worst[0], others[0], worst[1], others[1]);
   endtask
 
+  // Outputs and records of the first run, kept for the run without the offender
+  bnp_mem_image first_image;
+  logic [127:0] first_records[int unsigned];
+
+  // The 16 bytes of a job's record in a tenant's completion ring, found by job ID
+  function automatic bit ring_record(bnp_mem_image image, int tenant, int unsigned job_id, output logic [127:0] record);
+    int info = list.find_tenant(tenant);
+    record = '0;
+    for (int slot = 0; slot < list.tenants[info].cring_size; slot++) begin
+      addr_t addr = list.tenants[info].cring + addr_t'(16 * slot);
+      if (image.read_le(addr, 4) != longint'(job_id)) continue;
+      record = {image.read_le(addr + 8, 8), image.read_le(addr, 8)};
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic string output_owner(addr_t addr, range_t spans[$], int unsigned owners[$]);
+    foreach (spans[index]) begin
+      if (addr >= spans[index].first && addr < spans[index].last) return $sformatf("output of job %0h", owners[index]);
+    end
+    return "outside their outputs";
+  endfunction
+
+  // Memory outside the offender's window, byte by byte, and the two tenants' records, between
+  // the run with the offender and the run without it. The rings are compared by job ID, because
+  // records are posted in the order jobs end and that order may change with the timing.
+  task automatic compare_runs(logic [15:0] others);
+    range_t skipped[$];
+    range_t spans[$];
+    int unsigned owners[$];
+    addr_t all_lines[addr_t];
+    int differences = 0;
+    int lines = 0;
+    int records = 0;
+    longint output_bytes = 0;
+    range_t offender_window = window_of(OFFENDER);
+
+    skipped.push_back(offender_window);
+    foreach (list.tenants[info]) begin
+      range_t ring;
+      if (!others[list.tenants[info].tenant]) continue;
+      ring.first = list.tenants[info].cring;
+      ring.last = list.tenants[info].cring + addr_t'(16 * list.tenants[info].cring_size);
+      skipped.push_back(ring);
+    end
+    foreach (list.jobs[index]) begin
+      range_t written[$];
+      if (!others[list.jobs[index].tenant]) continue;
+      job_written(list.jobs[index].desc, written);
+      foreach (written[span]) begin
+        spans.push_back(written[span]);
+        owners.push_back(job_id_of(index));
+        output_bytes += longint'(written[span].last - written[span].first);
+      end
+    end
+    check(output_bytes > 0, "no output region of the two tenants to compare");
+
+    // Memory
+    foreach (first_image.lines[line]) all_lines[line] = line;
+    foreach (mem.image.lines[line]) all_lines[line] = line;
+    foreach (all_lines[line]) begin
+      line_t kept = first_image.get_line(line);
+      line_t again = mem.image.get_line(line);
+      if ((line << 6) < offender_window.first || (line << 6) >= offender_window.last) lines++;
+      if (kept == again) continue;
+      for (int index = 0; index < 64; index++) begin
+        addr_t addr = (line << 6) + addr_t'(index);
+        if (kept[8*index+:8] == again[8*index+:8] || in_ranges(addr, skipped)) continue;
+        differences++;
+        if (differences <= 10) begin
+          $display("runs differ at %010h (tenant %0d, %s): %02h with the offender, %02h without", addr,
+                   tenant_of(addr), output_owner(addr, spans, owners), kept[8*index+:8], again[8*index+:8]);
+        end
+      end
+    end
+    check(differences == 0, $sformatf("%0d bytes outside the offender's window differ between the runs", differences));
+
+    // Records
+    foreach (list.jobs[index]) begin
+      int tenant = list.jobs[index].tenant;
+      int unsigned job_id = job_id_of(index);
+      logic [127:0] again;
+      if (!others[tenant]) continue;
+      if (!first_records.exists(job_id)) begin
+        check(0, $sformatf("no record of job %0h of tenant %0d kept from the run with the offender", job_id, tenant));
+      end else if (!ring_record(mem.image, tenant, job_id, again)) begin
+        check(0, $sformatf("no record of job %0h of tenant %0d in the run without the offender", job_id, tenant));
+      end else begin
+        records++;
+        check(again == first_records[job_id],
+              $sformatf("record of job %0h of tenant %0d reads %032h with the offender, %032h without", job_id,
+                        tenant, first_records[job_id], again));
+      end
+    end
+    $display("runs with and without the offender: %0d lines outside its window, %0d bytes of them outputs", lines,
+             output_bytes);
+    $display("runs with and without the offender: %0d bytes differ, %0d of %0d records compared", differences, records,
+             first_records.size());
+  endtask
+
   task automatic test_isolation();
     logic [31:0] value;
     logic [15:0] everyone;
@@ -385,6 +486,40 @@ if (1) begin : isolation
     $display("waits with more than one step of another tenant: %0d", literal_exceeded);
     tail[OFFENDER] = 0;
     check_outcome(others);
+
+    // Keep the two tenants' outputs and records
+    first_image = mem.image.copy();
+    foreach (list.jobs[job_entry]) begin
+      int tenant = list.jobs[job_entry].tenant;
+      int unsigned job_id = job_id_of(job_entry);
+      logic [127:0] record;
+      if (tenant == OFFENDER) continue;
+      if (ring_record(mem.image, tenant, job_id, record)) first_records[job_id] = record;
+    end
+
+    // The same jobs again from a block reset and a fresh image, with the offender left out. The
+    // image is emptied before the case is loaded, because loading only sets the lines of the file
+    // and the outputs of the first run would otherwise stay in place.
+    reset_block();
+    mem.image.lines.delete();
+    skip_ranges.delete();
+    want_records.delete();
+    got_records.delete();
+    load_case("isolation");
+    check_identity();
+    foreach (list.tenants[info]) begin
+      if (list.tenants[info].tenant != OFFENDER) setup_tenant(list.tenants[info], 4);
+    end
+    irq_mon.allowed = others;
+    foreach (list.jobs[job_entry]) begin
+      if (list.jobs[job_entry].tenant != OFFENDER) expect_plain(job_entry);
+    end
+    ring_doorbell(FIRST, 6);
+    ring_doorbell(SECOND, 6);
+    wait_records(others_jobs, others, 2_000_000);
+    wait_cycles(2000);
+    check_outcome(others);
+    compare_runs(others);
     finish("isolation");
   endtask
 end
