@@ -359,7 +359,11 @@ Isolation
 wrong K count, draws SLVERR on its weights, rings doorbells out of range and past its
 ring, and is reset in mid-job. Only that tenant may get error completions, none after
 its reset, and the other two tenants' jobs must end OK and bit-exact against the
-reference model. The model stands in for a second run without the faulting tenant.
+reference model. After those checks the test resets the block, reloads the case and
+runs the two other tenants' jobs again with the faulting tenant left out entirely. The
+whole memory image outside the faulting tenant's window, and the other tenants'
+completion records matched by job ID, must be bit-identical between the two runs. The
+second run keeps the bench's own checks but does not measure waits.
 
 The test checks the other tenants' waits in the form that start-time fair queueing
 gives. While a tenant with steps of c_X array cycles waits, another tenant with steps of

@@ -113,7 +113,7 @@ A miss is marked as one in the result.
 | reference projected-LSTM layer-step, full size, 64 streams, doorbell to interrupt, 256-cycle latency, 30% random back-pressure | 77,551 cycles, bit-exact | at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30% random backpressure (Requirements, Use cases) | `make test-ref_step` |
 | fair shares of four backlogged tenants 8:4:2:2 on a reduced model (2,112-cycle steps), every 200,000-cycle window of 1,000,000 cycles after 100,000 of warm-up | worst error 1.1 points | each tenant's share within 3 points of its weight over every 200,000-cycle window after warm-up (Requirements, Use cases) | `make test-fairness` |
 | wait of a newly arriving tenant beside four backlogged ones | 2 steps of others | within one quantum per other backlogged tenant, here 4 (Requirements, Use cases) | `make test-fairness` |
-| isolation, one tenant with an out-of-window pointer, a wrong K count, SLVERR on its weights, doorbells out of range and past the ring, and a reset in mid-job, beside two others | only that tenant got error completions, and none after its reset. The two others' jobs ended OK and bit-exact against the reference model, which stands in for a second run without the faulting tenant | only that tenant gets error completions, and the others' outputs are bit-identical to a run without it (Requirements, Use cases) | `make test-isolation` |
+| isolation, one tenant with an out-of-window pointer, a wrong K count, SLVERR on its weights, doorbells out of range and past the ring, and a reset in mid-job, beside two others | only that tenant got error completions, and none after its reset. The two others' jobs ended OK and bit-exact against the reference model, and their outputs and completion records were bit-identical to a second run without the faulting tenant | only that tenant gets error completions, and the others' outputs are bit-identical to a run without it (Requirements, Use cases) | `make test-isolation` |
 | waits of those two tenants, as steps of each other tenant in one wait | missed in the literal form. Tenant 6 (2,048-cycle steps) waited through up to 2 steps of tenant 11 and 2 of the faulting tenant, tenant 11 through at most 1 of each, and 21 waits saw more than one step of one other tenant. The test checks the start-time fair queueing bound (see Known issues) | the others' waits keep the use-case-2 bound (Requirements, Use cases) | `make test-isolation` |
 | a backlogged tenant against three rejoining tenants with short jobs, equal weights | 24.9% share | none stated (the test asks for 25% less 3 points) | `make test-fairness` |
 | two tenants 4:2 beside a rate-limited tenant | 66.8% of their cycles to the heavier | none stated (the test asks for 66.7% within 3 points) | `make test-bucket_limit` |
@@ -160,7 +160,6 @@ and one reason each. Beyond that list:
 - The MAC array half of the row-count proof stays undecided at `FORMAL_LIMIT`, so only its bounded check to depth 15 holds.
 - The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
 - Use case 3's wait bound on the other tenants holds only in the start-time fair queueing form, in which a wait can see two shorter steps of one other tenant.
-- Use case 3's outputs are compared with the reference model, not with a second run without the faulting tenant.
 - The DMA window proof takes the window registers as free inputs, and the host window proof at two tenants folds tenants 2 and up onto 0 and 1.
 - Mutant m68 is waived on its reason: it reaches an output only after a weight group that breaks the group protocol, which is argued from the `dprove` trace but not proved.
 - Mutant m42 is waived on its reason, because the eqy proof of `bnp_job_fetch` was not run to its end.
