@@ -66,9 +66,9 @@ missing and runs the test command:
 make ci
 ```
 
-`make ci` runs `make lint` and `make elab` side by side, then `make coverage` with one
-test per core, then `make formal-ci` and `make mutants` with the proofs at the pnr size,
-and fails if any of them fails. `make coverage` is the `make test` suite built once with
+`make ci` runs `make lint` and `make elab` side by side, then `make formal-ci` one proof
+at a time beside `make coverage` (niced, one test per core), then `make mutants` with the
+proofs at the pnr size, and fails if any of them fails. `make coverage` is the `make test` suite built once with
 coverage, so CI runs the suite once, in its instrumented build. `make elab` runs one Yosys
 per build, so lint and the two elaborations share the cores. CI has to finish within 90
 minutes on a two-core machine, and is stopped at 120. Synthesis and layout use the
