@@ -340,7 +340,7 @@ module tb_axi_bfm;
       if (index % 3 == 0) begin
         logic [31:0] value = $urandom;
         logic [3:0] strobe = 4'($urandom);
-        lite.write(addr, value, resp, strobe);
+        lite.write(addr, value, resp, strobe, 0, addr < 17'h40 ? 2'b00 : 2'b10);
         check(resp == (addr < 17'h40 ? 2'b00 : 2'b10), $sformatf("write response %0d at %h", resp, addr));
         if (addr < 17'h40) begin
           for (int lane = 0; lane < 4; lane++) if (strobe[lane]) model[addr[5:2]][8*lane+:8] = value[8*lane+:8];
