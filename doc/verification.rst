@@ -634,9 +634,9 @@ its users saturate away, one the saturation of the wait monitor's charge sum, an
 the accumulator saturation of the MAC array. Because of the last one, the data cannot
 tell whether the suite saturates an accumulator.
 
-The figures below are from one whole run of ``make coverage`` in ``make ci``, in which
-all 51 tests passed and all 128 bins were hit. It took 33 minutes on four cores of a
-machine shared with a layout run.
+The figures below are from the coverage run of the timed ``make ci`` on two cores, in
+which all 51 tests passed and all 128 bins were hit. It took 1,709 s with the proofs
+running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -657,7 +657,7 @@ machine shared with a layout run.
      - 164 / 166
      - 98.8
    * - sched
-     - 228 / 228
+     - 224 / 224
      - 100.0
      - 107 / 112
      - 95.5
@@ -687,7 +687,7 @@ machine shared with a layout run.
      - 101 / 102
      - 99.0
    * - cell
-     - 95 / 95
+     - 94 / 94
      - 100.0
      - 76 / 76
      - 100.0
@@ -955,7 +955,6 @@ compiled in full. Top-level tests go first, one unmutated run at a time so that 
 later ones take the design's files from the cache, and then the rows of the slowest
 tests first.
 
-The whole table ran on two cores with an empty cache
-(``MUTANT_PROOF_SIZES=pnr taskset -c 4,5 make mutants JOBS=2``, as ``make ci`` runs
-it, while other work shared the machine). All 67 rows passed (61 killed, 4 proved
-equivalent and 2 waived) in 1,176 s, with 3,028 of 4,434 compiles served from the cache.
+In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
+the whole table took 1,281 s. All 67 rows passed (61 killed, 4 proved equivalent and 2
+waived), with 2,658 of 4,490 compiles served from the cache.

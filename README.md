@@ -140,8 +140,8 @@ A miss is marked as one in the result.
 | the 13 unit tests at full size and the three long top-level tests | 16 passed, none failed, in 68 minutes on two shared cores (23 of them for the full-size bench build), earlier RTL. After later fixes to the activation unit's chunk count on a kill and to the DMA unit's count at a memory-side reset, the act, cell and dma unit tests passed again at full size on their own seeds and on seeds 2, 8, 9, 11, 12, 17 and 19 of dma and 2, 3, 5, 8, 9, 11 and 13 of act and cell | pass | `make test-full` |
 | lint of the full and pnr builds | clean, with 8 waivers, each with its reason | Verilator -Wall and slang on each shipped build, every waiver with a reason (Requirements, Verification and sign-off) | `make lint` |
 | elaboration of the full and pnr builds, flat and with the hierarchy kept | no latch, loop, undriven or multiply driven net | no unintended latch, combinational loop, undriven or multiply driven net (Requirements, Verification and sign-off) | `make elab` |
-| CI time | missed: `make ci` with the whole mutation table was not timed as one run. Its parts ran side by side on the build machine: lint, elaboration and coverage took 45 minutes and `make formal-ci` 12 minutes on four cores, while the whole mutation table took 46 minutes on the other four. On two cores, lint, elaboration and coverage took 56 minutes and the proofs about 13 before the table joined CI, and the table alone is estimated at 75 to 90 minutes there, so the whole would take about 150 minutes, past the 120 minutes a CI run may take on such a machine (see Known issues) | about half an hour, with coverage, formal and mutants added to lint, test and elab (Requirements, Verification and sign-off) | `make ci` |
-| mutation testing, the whole table of 67 one-line faults | 67 of 67 passed. 61 were killed, 4 proved equivalent (m08, m33, m60, m72) and 2 waived as equivalent (m42, m68), in 46 minutes on four cores | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
+| CI time | 3,044 s (51 minutes): `.ci/run` passed on a fresh clone with an empty HOME and an empty compiler cache, under `taskset -c 2,3`, while other work used the other cores. Lint and elaboration took 2 minutes, the coverage run 1,709 s with the proofs beside it (5 proved, 6 covers, 1 bounded check, the listed `row_count_mac` time-out), and the mutation table 1,281 s. The machine already had ccache and the Python packages, so `.ci/run` installed nothing | at most 90 minutes on two cores, and the requirements aim at about half an hour, with coverage, formal and mutants added to lint, test and elab (Requirements, Verification and sign-off) | `env -i HOME=<empty folder> PATH="$PATH" taskset -c 2,3 .ci/run` |
+| mutation testing, the whole table of 67 one-line faults | 67 of 67 passed. 61 were killed, 4 proved equivalent (m08, m33, m60, m72) and 2 waived as equivalent (m42, m68), in 1,281 s on two cores within the timed `make ci` above | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
 | proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames) | wavefront order proved (k = 12), wait bound for a candidate without debt proved (k = 14), bursts inside their tenant's windows proved (k = 4), window registers following the register map proved (k = 4). K nonzeros per row is proved for the decoder half (k = 1) and missed for the MAC array half, undecided at 1,200 s, with a bounded check of it holding to depth 15 | every row consumes exactly K nonzeros, no beat leaves its tenant's windows, scheduler wait is bounded, no step starts before its wavefront predecessors, proved at small sizes (Requirements, Verification) | `make formal` |
 | line and branch coverage per unit, `make test` suite merged | every unit at 100% of lines and at least 95.5% of branches (sched lowest), 128 of 128 bins hit, 3 unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job on the gate bench's own register script | passed, with every control output known at every edge after reset and the memory image and completion record equal to the compressor's model, 1,577 cycles in 891 s, earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
@@ -164,5 +164,6 @@ and one reason each. Beyond that list:
 - Mutant m68 is waived on its reason: it reaches an output only after a weight group that breaks the group protocol, which is argued from the `dprove` trace but not proved.
 - Mutant m42 is waived on its reason, because the eqy proof of `bnp_job_fetch` was not run to its end.
 - The committed proof of m33 needs more than 13 GB at full size, so CI proves proved survivors at the pnr size only.
-- `make ci` with the whole mutation table is estimated at about 150 minutes on two cores, past the 120 minutes a CI run may take there.
+- `make ci` takes about 51 minutes on two cores, within the 90 minutes allowed there but not the half hour the requirements aim at.
+- The top-level bench keeps its own classes apart from the design's so that they compile at `-O0`, which costs run time: `accuracy` ran in 98 s against 82 s on a bench built the old way.
 - CI runs only the coverage build, so a test that depends on Verilator's evaluation order could pass there and fail in `make test`.
