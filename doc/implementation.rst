@@ -134,9 +134,9 @@ two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit
 cycle and the 512-bit data paths and queues of seven clients. Those two units are laid
 out from blocks.
 
-Detailed routing of one unit takes 40 minutes to two hours here and 4 to 12 GB of
-memory (the job fetcher's router reached 12.2 GB with six threads), so the units are run
-one at a time.
+Detailed routing of one unit took 13 to 44 minutes here with three threads and 4.5 to
+8.6 GB of memory for the six units routed so far (see Results). The job fetcher's router
+passed 11.8 GB, so a unit of its size is run with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------
@@ -246,20 +246,19 @@ the cells of a whole unit are the parent's count plus each block's count once pe
 instance. It lists the blocks among the macros placed, and fails when the blocks placed
 differ from those in the parent's netlist.
 
-Of the blocks only ``dma_wfeed`` has been routed, and no parent has. The chain was
-checked short of detailed routing with abstracts written from earlier stages of the
-blocks (the flow's ``ABSTRACT_SOURCE``). ``act`` ran through global routing on the
-abstract of the lane after its clock tree. Its clock tree was balanced to the lane's own
-insertion delay (188 to 220 ps at WC), so the parent's flops clock about 420 ps after
-the unit's inputs launch at the BC corner, and under the cap of that run the hold repair
-left 770 input paths failing (worst -423 ps). The cap is lifted since, but whether the
-hold buffers fit there has not been seen. ``dma`` ran through its floorplan on the
-abstracts of its placed blocks, where every signal pin of each block instance (1,317 on
-a write port, 635 of them from its interface port) was connected. The macro placer took
-about 30 minutes there, and the placement of the cells of ``dma`` is unchecked. An
-abstract written before the block's clock tree carries the clock pin of every flop on
-its clock port (643 fF on the lane), so only one written after it is fit for a parent's
-clock tree.
+No block or parent has been laid out under the present port timing model. The chain
+was checked short of detailed routing, under the earlier model that timed the ports
+against the ideal clock, with abstracts written from earlier stages of the blocks (the
+flow's ``ABSTRACT_SOURCE``). ``act`` ran through global routing on the abstract of the
+lane after its clock tree, and the parent's clock tree was balanced to the lane's own
+insertion delay (188 to 220 ps at WC). How the parent's ports and the lane's meet under
+the present model has not been seen. ``dma`` ran through its floorplan on the abstracts
+of its placed blocks, where every signal pin of each block instance (1,317 on a write
+port, 635 of them from its interface port) was connected. The macro placer took about
+30 minutes there, and the placement of the cells of ``dma`` is unchecked. An abstract
+written before the block's clock tree carries the clock pin of every flop on its clock
+port (643 fF on the lane), so only one written after it is fit for a parent's clock
+tree.
 
 The write port's ``req_ready`` follows ``flush_start`` within the cycle, because a
 memory-side reset must hold new requests back from its first edge (Besra-NPU interface,
@@ -270,91 +269,94 @@ timed it yet.
 Results
 =======
 
-Every row below was measured by ``make pnr-UNIT`` at 2,500 ps under the port timing
-model against the ideal clock described above. A unit
-is routed when every net is routed with no router DRC violation. Cell counts marked as
-estimates are Yosys estimates of the current RTL, scaled by the ratio of the flow's
-count to the same estimate on earlier RTL, and the flow's own count replaces each when
-its unit is laid out.
+Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
+against the clock at the unit's own flops, on the current RTL. A unit is routed when
+every net is routed with no router DRC violation. The hold buffers are those the flow
+adds after synthesis. The detailed router ran with three threads.
 
-.. list-table:: Layout at the proof size, ``make pnr``, ports timed against the ideal clock
+.. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
-   :widths: 10 14 7 20 12 12 14 11
+   :widths: 10 12 7 16 12 12 13 10 8
 
    * - unit
-     - cells
+     - cells after synthesis, hold buffers
      - pins
      - status
      - setup WNS, WC / BC (ps)
      - hold WNS, WC / BC (ps)
      - area (um2), utilization
      - macros
+     - detailed routing
    * - opbuf
-     - 3,399
-     - 1,477
+     - 3,399, 35
+     - 1,479
      - routed, every check met
-     - +978.5 / +1,341.7
-     - +43.2 / +40.9
-     - 6,886, 36%
+     - +1,003.0 / +1,362.8
+     - +89.2 / +18.0
+     - 6,829, 36%
      - 4 of 64 x 256
-   * - mac
-     - 14,697
-     - 1,151
-     - routed, every check met
-     - +941.0 / +1,350.4
-     - +36.9 / +23.3
-     - 2,232, 37%
-     -
-   * - state
-     - 9,624
-     - 2,140
-     - routed, every check met
-     - +827.3 / +1,286.2
-     - +25.4 / +9.9
-     - 6,532, 36%
-     - 3 of 64 x 256, 1 of 128 x 64
+     - 13 min, 4.6 GB
    * - contain
-     - 11,744
+     - 11,744, 6
      - 219
      - routed, every check met
-     - +848.4 / +930.1
-     - +26.3 / +39.0
-     - 1,557, 36%
+     - +855.8 / +944.6
+     - +75.1 / +9.8
+     - 1,553, 36%
      -
+     - 22 min, 4.5 GB
+   * - state
+     - 9,624, 176
+     - 2,140
+     - routed, every check met
+     - +942.0 / +1,367.2
+     - +86.3 / +14.5
+     - 6,451, 36%
+     - 3 of 64 x 256, 1 of 128 x 64
+     - 44 min, 5.6 GB
+   * - mac
+     - 14,697, 0
+     - 1,151
+     - routed, every check met
+     - +807.1 / +1,266.2
+     - +48.3 / +14.3
+     - 2,201, 37%
+     -
+     - 18 min, 5.5 GB
    * - host_if
-     - 18,003
+     - 18,003, 0
      - 1,857
      - routed, every check met
-     - +497.2 / +827.9
-     - +39.0 / +28.6
-     - 2,740, 39%
+     - +658.9 / +839.6
+     - +59.5 / +11.4
+     - 2,684, 38%
      -
+     - 17 min, 6.7 GB
    * - sched
-     - 23,076 after synthesis, and 4,539 hold buffers added at CTS
+     - 23,076, 24
      - 6,799
-     - routed in 96 minutes, every check met
-     - +423.9 / +729.4
-     - +48.6 / +24.1
-     - 3,603, 42%
+     - routed, every check met
+     - +319.1 / +740.8
+     - +54.4 / +14.2
+     - 3,274, 38%
      -
+     - 33 min, 8.6 GB
    * - job_fetch
-     - 23,696 after synthesis, and 7,603 hold buffers added at CTS
+     - 23,696 (earlier run)
      - 2,359
-     - routed in 2 hours 19 minutes (98 of them in detailed routing, 13.7 GB). Hold
-       missed at BC on four data pins of one layer table RAM, each fed from a flop, in
-       a run repaired to zero margin. To be run again with the 10 ps margin.
-     - +618.8 / +1,162.7
-     - +53.5 / -1.2
-     - 10,610, 38%
+     - not laid out under the present model. Its first run was stopped in detailed
+       routing at 11.8 GB, to keep the memory free for other work, and is not counted
+       as an attempt.
+     -
+     -
+     -
      - 4 of 64 x 256
+     -
    * - wdec
-     - 26,204 after synthesis
+     - 26,204 (earlier run)
      - 2,081
-     - not laid out. At CTS on the current RTL, 2,706 endpoints were short of hold,
-       worst -515 ps at the registered beat inputs, and the repair added 31,510 hold
-       buffers (17.6% more area). That run did not go past detailed placement. One
-       attempt on the RTL before the beat inputs were registered stopped at CTS with
-       hold unmet.
+     - not laid out under the present model
+     -
      -
      -
      -
@@ -362,7 +364,8 @@ its unit is laid out.
    * - cell
      - about 34,500 (estimate)
      - 1,018
-     - not laid out on the current RTL
+     - not laid out
+     -
      -
      -
      -
@@ -375,10 +378,12 @@ its unit is laid out.
      -
      -
      -
+     -
    * - act_lane
      - about 24,200 (estimate)
      -
      - block of act, not laid out
+     -
      -
      -
      -
@@ -391,26 +396,26 @@ its unit is laid out.
      -
      -
      -
-   * - dma_wfeed
-     - 19,113 after synthesis, and 4,354 hold buffers added at CTS
      -
-     - block of dma, routed in 61 minutes, every check met, abstract written
-     - +541.9 / +1,110.1
-     - +46.7 / +46.6
-     - 3,122, 42%
+   * - dma_wfeed
+     - 19,113 (earlier run)
+     -
+     - block of dma, not laid out under the present model
+     -
+     -
+     -
+     -
      -
    * - dma_wrport
-     - 13,637 after synthesis
+     - 13,637 (earlier run)
      -
-     - block of dma, not laid out. In its one attempt the 11,367 hold buffers added at
-       CTS for 2,670 port-fed endpoints (the client data goes to the intake queue and,
-       past an empty queue, straight to the buffer RAMs) did not fit the die sized for
-       the synthesized cells, and detailed placement failed (DPL-0036).
+     - block of dma, not laid out
      -
      -
      -
      - 6 of 64 x 256
+     -
 
-Every routed unit has every net routed and no router DRC violation. Of the eleven units,
-six are routed on the current RTL with every check met, and ``make pnr`` has not passed
-as a whole.
+Six of the eleven units are routed with every check met, and ``make pnr`` has not
+passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
+RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
