@@ -146,7 +146,7 @@ A miss is marked as one in the result.
 | line and branch coverage per unit, `make test` suite merged | every unit at 100% of lines and at least 95.5% of branches (sched lowest), 128 of 128 bins hit, 3 unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job on the gate bench's own register script | passed, with every control output known at every edge after reset and the memory image and completion record equal to the compressor's model, 1,577 cycles in 891 s, earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
 | full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0, worst path 1,654 ps from the scheduler's step tag to its completion record, earlier RTL of six units | the full size synthesized and timed at one clock near 400 MHz, failing paths fixed in the RTL (Requirements, Verification and sign-off) | `make synth` |
-| layout of each unit at the proof size, 2,500 ps, WC and BC, under the port timing model against the ideal clock | 6 of 11 units routed on the current RTL with every check met (opbuf, mac, state, contain, host_if, sched), worst setup WNS +423.9 ps (sched, WC), worst hold WNS +9.9 ps (state, BC). job_fetch routed 1.2 ps short of hold at BC. The block dma_wfeed routed with every check met. wdec (stopped after its clock tree), cell, act, dma and the blocks act_lane and dma_wrport are not laid out | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
+| layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against the clock at the unit's own flops | 6 of 11 units routed on the current RTL with every check met (opbuf, contain, state, mac, host_if, sched): worst setup WNS +319.1 ps (sched, WC), worst hold WNS +9.8 ps (contain, BC), no router DRC violation or unrouted net. job_fetch, wdec, cell, act, dma and the blocks act_lane, dma_wfeed and dma_wrport are not laid out under this model | every unit routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, at 2,500 ps with separate minimum and maximum delays on all ports (Requirements, Verification and sign-off) | `make pnr` |
 
 ## Known issues
 
@@ -154,8 +154,8 @@ Failing tests and the weaknesses of tests are listed in `dv/known_issues.txt`, o
 and one reason each. Beyond that list:
 
 - The block is not released, because `make pnr` has not passed (see the layout row) and `make synth` and `make gate` have not run on the current RTL.
-- Under the present port timing model every port-fed flop or RAM pin needs about 300 ps of hold buffers, which did not fit the die of dma_wrport and took 31,510 buffers in wdec.
-- The layout of act has not been seen to fit the hold repair of its inputs against a parent clock tree balanced to the lane's own insertion delay.
+- Five units (job_fetch, wdec, cell, act, dma) and the three blocks of act and dma are not yet laid out with the ports timed against the unit's own clock tree.
+- How the parent act meets its lanes' ports, with its clock tree balanced to the lane's own insertion delay, has not been seen in a layout.
 - The write port's `req_ready` follows `flush_start` within the cycle, and no layout of the DMA unit has timed that path yet.
 - The MAC array half of the row-count proof stays undecided at `FORMAL_LIMIT`, so only its bounded check to depth 15 holds.
 - The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
