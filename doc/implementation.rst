@@ -135,8 +135,9 @@ cycle and the 512-bit data paths and queues of seven clients. Those two units ar
 out from blocks.
 
 Detailed routing of one unit took 13 to 44 minutes here with three threads and 4.5 to
-8.6 GB of memory for the six units routed so far (see Results). The job fetcher's router
-passed 11.8 GB, so a unit of its size is run with nothing else large beside it.
+8.6 GB of memory for the six units routed so far (see Results). The routers of the job
+fetcher and the weight decoder passed 11.8 GB and 10.1 GB in their first iteration, so a
+unit of that size is run with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------
@@ -272,7 +273,8 @@ Results
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
 against the clock at the unit's own flops, on the current RTL. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
-adds after synthesis. The detailed router ran with three threads.
+adds after synthesis. The detailed router ran with three threads, but for state, which
+ran with one beside another unit.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -342,20 +344,24 @@ adds after synthesis. The detailed router ran with three threads.
      -
      - 33 min, 8.6 GB
    * - job_fetch
-     - 23,696 (earlier run)
+     - 23,696, 63
      - 2,359
-     - not laid out under the present model. Its first run was stopped in detailed
-       routing at 11.8 GB, to keep the memory free for other work, and is not counted
-       as an attempt.
+     - not routed. After global routing, setup +1,039 / +1,400 ps and hold +47.8 /
+       +16.3 ps at WC / BC on estimated wires. The detailed router was stopped in its
+       first iteration at 11.8 GB, to keep memory free for other work, so the run is
+       not counted as an attempt.
      -
      -
      -
      - 4 of 64 x 256
      -
    * - wdec
-     - 26,204 (earlier run)
+     - 27,510, 372
      - 2,081
-     - not laid out under the present model
+     - not routed. After global routing, setup +275.6 / +1,056.9 ps and hold +10.9 /
+       +10.2 ps at WC / BC on estimated wires. The detailed router was stopped at
+       10.1 GB in its first iteration, to keep memory free for other work, so the run is
+       not counted as an attempt.
      -
      -
      -
