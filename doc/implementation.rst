@@ -169,6 +169,9 @@ Every delay is taken against the clock as it arrives at the unit's own flops, no
 against the ideal clock. The SDC picks the clock pin of one of the unit's flops (the
 first by name) and gives it to every ``set_input_delay`` and ``set_output_delay`` as
 ``-reference_pin``. Before CTS that pin has no latency and the model is the usual one.
+Note that the skew of the tree between that flop and the others then shows up in the
+port slack. In the weight decoder, one heavily loaded leaf buffer put the beat registers
+about 120 ps after the reference flop at WC, and its hold buffers cover that.
 After CTS the launch of every input and the capture of every output move with the
 insertion delay of the unit's tree at each corner, because in the chip the flops of the
 neighbouring units that drive and take these ports hang on the same balanced tree.

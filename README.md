@@ -155,6 +155,7 @@ and one reason each. Beyond that list:
 
 - The block is not released, because `make pnr` has not passed (see the layout row) and `make synth` and `make gate` have not run on the current RTL.
 - Five units (job_fetch, wdec, cell, act, dma) and the three blocks of act and dma are not yet laid out with the ports timed against the unit's own clock tree.
+- The port reference is one flop of the unit, picked by name, so the skew between it and the other flops shows in the port slack (about 120 ps at the weight decoder's beat registers after CTS, repaired by its hold buffers).
 - How the parent act meets its lanes' ports, with its clock tree balanced to the lane's own insertion delay, has not been seen in a layout.
 - The write port's `req_ready` follows `flush_start` within the cycle, and no layout of the DMA unit has timed that path yet.
 - The MAC array half of the row-count proof stays undecided at `FORMAL_LIMIT`, so only its bounded check to depth 15 holds.
