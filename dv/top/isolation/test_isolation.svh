@@ -85,7 +85,9 @@ if (1) begin : isolation
           entry.after = issued[index];
           entry.by = cycle;
           entry.order = -1;
-          repeat (steps_in(tenants[index], longint'(value) - seen[index])) dispatches.push_back(entry);
+          repeat (steps_in(tenants[index], longint'(value) - seen[index])) begin
+            dispatches.push_back(entry);
+          end
         end
         seen[index] = longint'(value);
         issued[index] = started;
@@ -110,24 +112,28 @@ if (1) begin : isolation
       layer_desc = job.model_ptr + 64;
       foreach (desc_reads[read]) begin
         if (desc_reads[read].addr == list.jobs[index].desc) fetching = 1;
-        if (fetching && desc_reads[read].addr <= layer_desc && desc_reads[read].addr + 128 > layer_desc) begin
+        if (fetching && desc_reads[read].addr <= layer_desc &&
+            desc_reads[read].addr + 128 > layer_desc) begin
           found = desc_reads[read].cycle;
           break;
         end
       end
-      check(found >= 0, $sformatf("no layer descriptor read seen for job %0h", list.jobs[index].job_id));
+      check(found >= 0, $sformatf("no layer descriptor read seen for job %0h",
+                                  list.jobs[index].job_id));
       bounds.push_back(found);
       for (int frame = 1; frame < job.frames; frame++) begin
         addr_t first = job.output_ptr + addr_t'(64 * (frame - 1) * width);
         addr_t last = first + addr_t'(64 * width);
         longint latest = -1;
         foreach (write_log[entry]) begin
-          if (write_log[entry].addr < last && write_log[entry].addr + addr_t'(64 * (write_log[entry].len + 1)) > first &&
+          if (write_log[entry].addr < last &&
+              write_log[entry].addr + addr_t'(64 * (write_log[entry].len + 1)) > first &&
               write_log[entry].b_cycle > latest) begin
             latest = write_log[entry].b_cycle;
           end
         end
-        check(latest >= 0, $sformatf("no write seen of frame %0d of job %0h", frame - 1, list.jobs[index].job_id));
+        check(latest >= 0, $sformatf("no write seen of frame %0d of job %0h", frame - 1,
+                                     list.jobs[index].job_id));
         bounds.push_back(latest);
       end
     end
@@ -156,7 +162,9 @@ if (1) begin : isolation
       foreach (tenants[index]) begin
         int tenant = tenants[index];
         if (!frame_start(tenant, operand_reads[read].addr)) continue;
-        while (next[tenant] < dispatches.size() && dispatches[next[tenant]].tenant != tenant) next[tenant]++;
+        while (next[tenant] < dispatches.size() && dispatches[next[tenant]].tenant != tenant) begin
+          next[tenant]++;
+        end
         if (next[tenant] < dispatches.size()) begin
           dispatches[next[tenant]].order = order;
           next[tenant]++;
@@ -166,8 +174,9 @@ if (1) begin : isolation
     end
     foreach (dispatches[index]) begin
       if (dispatches[index].tenant == tenants[0] || dispatches[index].tenant == tenants[1]) begin
-        check(dispatches[index].order >= 0, $sformatf("dispatch of tenant %0d at %0d has no operand load",
-                                                      dispatches[index].tenant, dispatches[index].by));
+        check(dispatches[index].order >= 0,
+              $sformatf("dispatch of tenant %0d at %0d has no operand load",
+                        dispatches[index].tenant, dispatches[index].by));
       end
     end
   endtask
@@ -179,9 +188,11 @@ if (1) begin : isolation
     int worst[2] = '{0, 0};
     longint longest = 0;
     ready_bounds(tenant, bounds);
-    foreach (dispatches[index]) if (dispatches[index].tenant == tenant) own.push_back(dispatches[index]);
-    check(own.size() == bounds.size(), $sformatf("tenant %0d: %0d dispatches seen for %0d steps", tenant, own.size(),
-                                                 bounds.size()));
+    foreach (dispatches[index]) begin
+      if (dispatches[index].tenant == tenant) own.push_back(dispatches[index]);
+    end
+    check(own.size() == bounds.size(), $sformatf("tenant %0d: %0d dispatches seen for %0d steps",
+                                                 tenant, own.size(), bounds.size()));
     foreach (own[step]) begin
       longint start;
       if (step >= bounds.size()) break;
@@ -191,12 +202,16 @@ if (1) begin : isolation
       foreach (others[other]) begin
         int count = 0;
         int allowed;
+        string waited;
         longint smallest = others[other] == OFFENDER ? SMALL_CHARGE : step_charge[others[other]];
         foreach (dispatches[index]) begin
           dispatch_t entry = dispatches[index];
           if (entry.tenant != others[other] || entry.by <= start) continue;
           if (entry.order >= 0) begin
-            if (entry.order < own[step].order && (step == 0 || entry.order > own[step-1].order)) count++;
+            if (entry.order < own[step].order &&
+                (step == 0 || entry.order > own[step-1].order)) begin
+              count++;
+            end
           end else if (entry.after < own[step].by) begin
             count++;
           end
@@ -204,12 +219,14 @@ if (1) begin : isolation
         allowed = 1 + int'(step_charge[tenant] / smallest);
         if (count > worst[other]) worst[other] = count;
         if (count > 1) literal_exceeded++;
-        check(count <= allowed, $sformatf("tenant %0d waited from %0d to %0d through %0d steps of tenant %0d, %0d allowed",
-                                          tenant, start, own[step].by, count, others[other], allowed));
+        waited = $sformatf("tenant %0d waited from %0d to %0d", tenant, start, own[step].by);
+        check(count <= allowed, $sformatf("%s through %0d steps of tenant %0d, %0d allowed", waited,
+                                          count, others[other], allowed));
       end
     end
-    $display("waits of tenant %0d: %0d steps, longest %0d cycles, at most %0d steps of tenant %0d and %0d of tenant %0d",
-             tenant, own.size(), longest, worst[0], others[0], worst[1], others[1]);
+    $display("waits of tenant %0d: %0d steps, longest %0d cycles, %s", tenant, own.size(), longest,
+             $sformatf("at most %0d steps of tenant %0d and %0d of tenant %0d", worst[0], others[0],
+                       worst[1], others[1]));
   endtask
 
   // Outputs and records of the first run, kept for the run without the offender
@@ -217,7 +234,8 @@ if (1) begin : isolation
   logic [127:0] first_records[int unsigned];
 
   // The 16 bytes of a job's record in a tenant's completion ring, found by job ID
-  function automatic bit ring_record(bnp_mem_image image, int tenant, int unsigned job_id, output logic [127:0] record);
+  function automatic bit ring_record(bnp_mem_image image, int tenant, int unsigned job_id,
+                                     output logic [127:0] record);
     int info = list.find_tenant(tenant);
     record = '0;
     for (int slot = 0; slot < list.tenants[info].cring_size; slot++) begin
@@ -231,7 +249,9 @@ if (1) begin : isolation
 
   function automatic string output_owner(addr_t addr, range_t spans[$], int unsigned owners[$]);
     foreach (spans[index]) begin
-      if (addr >= spans[index].first && addr < spans[index].last) return $sformatf("output of job %0h", owners[index]);
+      if (addr >= spans[index].first && addr < spans[index].last) begin
+        return $sformatf("output of job %0h", owners[index]);
+      end
     end
     return "outside their outputs";
   endfunction
@@ -249,6 +269,7 @@ if (1) begin : isolation
     int records = 0;
     longint output_bytes = 0;
     range_t offender_window = window_of(OFFENDER);
+    string pair = "runs with and without the offender";
 
     skipped.push_back(offender_window);
     foreach (list.tenants[info]) begin
@@ -283,33 +304,37 @@ if (1) begin : isolation
         if (kept[8*index+:8] == again[8*index+:8] || in_ranges(addr, skipped)) continue;
         differences++;
         if (differences <= 10) begin
-          $display("runs differ at %010h (tenant %0d, %s): %02h with the offender, %02h without", addr,
-                   tenant_of(addr), output_owner(addr, spans, owners), kept[8*index+:8], again[8*index+:8]);
+          $display("runs differ at %010h (tenant %0d, %s): %02h with the offender, %02h without",
+                   addr, tenant_of(addr), output_owner(addr, spans, owners), kept[8*index+:8],
+                   again[8*index+:8]);
         end
       end
     end
-    check(differences == 0, $sformatf("%0d bytes outside the offender's window differ between the runs", differences));
+    check(differences == 0,
+          $sformatf("%0d bytes outside the offender's window differ between the runs",
+                    differences));
 
     // Records
     foreach (list.jobs[index]) begin
       int tenant = list.jobs[index].tenant;
       int unsigned job_id = job_id_of(index);
+      string job_name = $sformatf("job %0h of tenant %0d", job_id, tenant);
       logic [127:0] again;
       if (!others[tenant]) continue;
       if (!first_records.exists(job_id)) begin
-        check(0, $sformatf("no record of job %0h of tenant %0d kept from the run with the offender", job_id, tenant));
+        check(0, $sformatf("no record of %s kept from the run with the offender", job_name));
       end else if (!ring_record(mem.image, tenant, job_id, again)) begin
-        check(0, $sformatf("no record of job %0h of tenant %0d in the run without the offender", job_id, tenant));
+        check(0, $sformatf("no record of %s in the run without the offender", job_name));
       end else begin
         records++;
         check(again == first_records[job_id],
-              $sformatf("record of job %0h of tenant %0d reads %032h with the offender, %032h without", job_id,
-                        tenant, first_records[job_id], again));
+              $sformatf("record of %s reads %032h with the offender, %032h without", job_name,
+                        first_records[job_id], again));
       end
     end
-    $display("runs with and without the offender: %0d lines outside its window, %0d bytes of them outputs", lines,
+    $display("%s: %0d lines outside its window, %0d bytes of them outputs", pair, lines,
              output_bytes);
-    $display("runs with and without the offender: %0d bytes differ, %0d of %0d records compared", differences, records,
+    $display("%s: %0d bytes differ, %0d of %0d records compared", pair, differences, records,
              first_records.size());
   endtask
 
@@ -345,7 +370,8 @@ if (1) begin : isolation
     foreach (list.jobs[job_entry]) begin
       job = model.read_job(list.jobs[job_entry].desc);
       layer = model.read_layer(job.model_ptr + 64);
-      step_charge[list.jobs[job_entry].tenant] = model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
+      step_charge[list.jobs[job_entry].tenant] =
+          model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
     end
     polling = 1;
     fork
@@ -366,14 +392,16 @@ if (1) begin : isolation
     // Weight pointer into another tenant's window
     index = job_index(OFFENDER, 0);
     expect_job(index, own, none);
-    check(want_records[job_id_of(index)].status == ST_WINDOW, "model gives no window denial for the first job");
+    check(want_records[job_id_of(index)].status == ST_WINDOW,
+          "model gives no window denial for the first job");
     ring_doorbell(OFFENDER, 1);
     wait_record(job_id_of(index), everyone, 400_000);
 
     // End-of-row flag one group early
     index = job_index(OFFENDER, 1);
     expect_job(index, own, none);
-    check(want_records[job_id_of(index)].status == ST_FORMAT, "model gives no format fault for the second job");
+    check(want_records[job_id_of(index)].status == ST_FORMAT,
+          "model gives no format fault for the second job");
     ring_doorbell(OFFENDER, 2);
     wait_record(job_id_of(index), everyone, 400_000);
 
@@ -382,11 +410,13 @@ if (1) begin : isolation
     job = model.read_job(list.jobs[index].desc);
     layer = model.read_layer(job.model_ptr + 64);
     span.first = layer.gate_wptr + 64 * 100;
-    span.last = layer.gate_wptr + model.weight_span(layer.gate_fmt, layer.cells * 4, layer.k_x + layer.k_h);
+    span.last = layer.gate_wptr +
+                model.weight_span(layer.gate_fmt, layer.cells * 4, layer.k_x + layer.k_h);
     failing.push_back(span);
     mem.add_error_range(span.first, span.last - 1, 0, 2'b10);
     expect_job(index, own, failing);
-    check(want_records[job_id_of(index)].status == ST_BUS, "model gives no bus error for the third job");
+    check(want_records[job_id_of(index)].status == ST_BUS,
+          "model gives no bus error for the third job");
     ring_doorbell(OFFENDER, 3);
     wait_record(job_id_of(index), everyone, 400_000);
     mem.error_ranges.delete();
@@ -397,7 +427,8 @@ if (1) begin : isolation
     ring_doorbell(OFFENDER, 4);
     wait_record(job_id_of(index), everyone, 400_000);
     read_tenant(OFFENDER, "ERR_STATUS", value);
-    check(value == regs("ERR_JOB_ERROR"), $sformatf("offender ERR_STATUS reads %h after three failed jobs", value));
+    check(value == regs("ERR_JOB_ERROR"),
+          $sformatf("offender ERR_STATUS reads %h after three failed jobs", value));
     check_counter(OFFENDER, "ERRORS_LO", 3);
     check_counter(OFFENDER, "JOBS_LO", 4);
     lite.reg_read64(tenant_reg(OFFENDER, "DENIALS_LO"), denials);
@@ -416,7 +447,8 @@ if (1) begin : isolation
     check(value == (regs("ERR_JOB_ERROR") | regs("ERR_DB_RANGE") | regs("ERR_DB_OVERRUN")),
           $sformatf("offender ERR_STATUS reads %h after the bad doorbells", value));
     read_tenant(OFFENDER, "INT_STATUS", value);
-    check(value[1] == 1'b1, $sformatf("offender INT_STATUS reads %h after the bad doorbells", value));
+    check(value[1] == 1'b1,
+          $sformatf("offender INT_STATUS reads %h after the bad doorbells", value));
     check(irq[OFFENDER] === 1'b1, "offender irq low after the bad doorbells");
     check_counter(OFFENDER, "ERRORS_LO", 5);
 
@@ -441,8 +473,9 @@ if (1) begin : isolation
       lite.reg_read(regs("IN_RESET"), value);
       if (cycle - reset_cycle > 100_000) $fatal(1, "IN_RESET never cleared");
       if (value[OFFENDER]) continue;
-      check(bursts_open(OFFENDER) == 0, $sformatf("IN_RESET cleared with %0d reads and %0d writes of the tenant open",
-                                                 reads_open[OFFENDER], writes_open[OFFENDER]));
+      check(bursts_open(OFFENDER) == 0,
+            $sformatf("IN_RESET cleared with %0d reads and %0d writes of the tenant open",
+                      reads_open[OFFENDER], writes_open[OFFENDER]));
     end while (value[OFFENDER]);
     $display("offender reset took %0d cycles", cycle - reset_cycle);
     mem.latency_min = 1;
@@ -457,7 +490,8 @@ if (1) begin : isolation
     expect_tenant(OFFENDER, "ERR_STATUS", 0);
     expect_tenant(OFFENDER, "INT_ENABLE", 0);
     expect_tenant(OFFENDER, "DRING_SIZE", RING);
-    expect_tenant(OFFENDER, "DRING_BASE_LO", 32'(list.tenants[list.find_tenant(OFFENDER)].dring) & 32'hFFFF_FFC0);
+    expect_tenant(OFFENDER, "DRING_BASE_LO",
+                  32'(list.tenants[list.find_tenant(OFFENDER)].dring) & 32'hFFFF_FFC0);
     expect_tenant(OFFENDER, "CRING_SIZE", list.tenants[list.find_tenant(OFFENDER)].cring_size);
     check_counter(OFFENDER, "JOBS_LO", 4);
     check_counter(OFFENDER, "ERRORS_LO", 5);
@@ -470,13 +504,15 @@ if (1) begin : isolation
     wait_records(4 + others_jobs, others, 2_000_000);
     wait_cycles(2000);
     foreach (completion_aws[entry]) begin
-      check(!(completion_aws[entry].tenant == OFFENDER && completion_aws[entry].cycle > reset_cycle),
-            $sformatf("completion write of the offender at cycle %0d, after its reset", completion_aws[entry].cycle));
+      check(!(completion_aws[entry].tenant == OFFENDER &&
+              completion_aws[entry].cycle > reset_cycle),
+            $sformatf("completion write of the offender at cycle %0d, after its reset",
+                      completion_aws[entry].cycle));
     end
     for (int slot = 0; slot < 4; slot++) begin
       automatic cpl_t got = got_records[job_id_of(job_index(OFFENDER, slot))];
-      $display("offender job %0h: status %0d field %0h layer %0d frame %0d", got.job_id, got.status, got.field,
-               got.layer, got.frame);
+      $display("offender job %0h: status %0d field %0h layer %0d frame %0d", got.job_id,
+               got.status, got.field, got.layer, got.frame);
     end
     polling = 0;
     wait_cycles(200);
