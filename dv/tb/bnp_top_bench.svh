@@ -312,6 +312,14 @@ task automatic settings_from_plusargs();
   void'($value$plusargs("watchdog=%d", watchdog_limit));
 endtask
 
+// Bytes of a tenant's completion ring
+function automatic range_t completion_ring(tenant_t info);
+  range_t ring;
+  ring.first = info.cring;
+  ring.last = info.cring + addr_t'(16 * info.cring_size);
+  return ring;
+endfunction
+
 // Loads <name>.mem and <name>.jobs from the run directory into the memory and the model
 task automatic load_case(string name);
   list = new;
@@ -323,12 +331,7 @@ task automatic load_case(string name);
   end
   expected_image = mem.image.copy();
   model = new(LANES, STREAMS, expected_image);
-  foreach (list.tenants[index]) begin
-    range_t ring;
-    ring.first = list.tenants[index].cring;
-    ring.last = list.tenants[index].cring + addr_t'(16 * list.tenants[index].cring_size);
-    skip_ranges.push_back(ring);
-  end
+  foreach (list.tenants[index]) skip_ranges.push_back(completion_ring(list.tenants[index]));
 endtask
 
 task automatic check_identity();

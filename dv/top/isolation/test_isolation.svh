@@ -236,10 +236,9 @@ if (1) begin : isolation
   // The 16 bytes of a job's record in a tenant's completion ring, found by job ID
   function automatic bit ring_record(bnp_mem_image image, int tenant, int unsigned job_id,
                                      output logic [127:0] record);
-    int info = list.find_tenant(tenant);
+    range_t ring = completion_ring(list.tenants[list.find_tenant(tenant)]);
     record = '0;
-    for (int slot = 0; slot < list.tenants[info].cring_size; slot++) begin
-      addr_t addr = list.tenants[info].cring + addr_t'(16 * slot);
+    for (addr_t addr = ring.first; addr < ring.last; addr += 16) begin
       if (image.read_le(addr, 4) != longint'(job_id)) continue;
       record = {image.read_le(addr + 8, 8), image.read_le(addr, 8)};
       return 1;
@@ -273,11 +272,7 @@ if (1) begin : isolation
 
     skipped.push_back(offender_window);
     foreach (list.tenants[info]) begin
-      range_t ring;
-      if (!others[list.tenants[info].tenant]) continue;
-      ring.first = list.tenants[info].cring;
-      ring.last = list.tenants[info].cring + addr_t'(16 * list.tenants[info].cring_size);
-      skipped.push_back(ring);
+      if (others[list.tenants[info].tenant]) skipped.push_back(completion_ring(list.tenants[info]));
     end
     foreach (list.jobs[index]) begin
       range_t written[$];
