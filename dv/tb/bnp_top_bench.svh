@@ -233,6 +233,237 @@ always @(posedge clk) begin
   end
 end
 
+// Firewall and ID rules on every burst of the master. A burst must lie wholly inside a
+// window that enables its direction. The bus carries no tenant, so we accept any tenant's
+// window, and we keep every setting a window has had since both resets were last asserted,
+// because a burst that entered the firewall before a window was narrowed may still go out
+// after it. Window registers are followed from the AXI4-Lite port and taken as set once
+// both the address and the data of the write are accepted.
+typedef struct {
+  addr_t first;
+  addr_t last;
+  bit read;
+  bit write;
+} window_t;
+
+localparam int WINDOW_SLOTS = 64;
+localparam int MAX_READ_ID = 4;
+localparam int STATE_WRITE_ID = 5;
+
+int window_reg_slot[int unsigned];
+logic [31:0] window_regs[WINDOW_SLOTS][4];
+window_t windows_seen[$];
+longint firewall_breaches = 0;
+longint id_breaches = 0;
+longint bursts_checked = 0;
+logic window_aw_taken = 0;
+logic window_w_taken = 0;
+logic [16:0] window_write_addr;
+logic [31:0] window_write_data;
+logic [3:0] window_write_strobe;
+
+initial begin
+  for (int tenant = 0; tenant < 16; tenant++) begin
+    for (int window = 0; window < 4; window++) begin
+      window_reg_slot[regs("WIN_BASE_LO", tenant, window)] = 16 * tenant + 4 * window + 0;
+      window_reg_slot[regs("WIN_BASE_HI", tenant, window)] = 16 * tenant + 4 * window + 1;
+      window_reg_slot[regs("WIN_LIMIT_LO", tenant, window)] = 16 * tenant + 4 * window + 2;
+      window_reg_slot[regs("WIN_LIMIT_HI", tenant, window)] = 16 * tenant + 4 * window + 3;
+    end
+  end
+end
+
+function automatic window_t window_setting(int slot);
+  window_t setting;
+  setting.first = {24'h0, window_regs[slot][1][7:0], window_regs[slot][0][31:6], 6'h00};
+  setting.last = {24'h0, window_regs[slot][3][7:0], window_regs[slot][2][31:6], 6'h3F};
+  setting.read = window_regs[slot][3][16];
+  setting.write = window_regs[slot][3][17];
+  return setting;
+endfunction
+
+function automatic void window_write(logic [16:0] addr, logic [31:0] data, logic [3:0] strobe);
+  int code;
+  int slot;
+  window_t setting;
+  if (!window_reg_slot.exists(int'(addr))) return;
+  code = window_reg_slot[int'(addr)];
+  slot = code / 4;
+  for (int lane = 0; lane < 4; lane++) begin
+    if (strobe[lane]) window_regs[slot][code%4][8*lane+:8] = data[8*lane+:8];
+  end
+  setting = window_setting(slot);
+  if (!(setting.read || setting.write) || setting.first > setting.last) return;
+  foreach (windows_seen[index]) if (windows_seen[index] == setting) return;
+  windows_seen.push_back(setting);
+endfunction
+
+function automatic bit burst_allowed(addr_t first, int len, bit write);
+  addr_t last = first + addr_t'(64 * (len + 1)) - 1;
+  foreach (windows_seen[index]) begin
+    if ((write ? windows_seen[index].write : windows_seen[index].read) && first >= windows_seen[index].first &&
+        last <= windows_seen[index].last) begin
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (window_regs[slot]) begin
+      window_regs[slot][0] = '0;
+      window_regs[slot][1] = '0;
+      window_regs[slot][2] = 32'h3F;
+      window_regs[slot][3] = '0;
+    end
+    if (!axi_rst_n) windows_seen.delete();
+    window_aw_taken = 0;
+    window_w_taken = 0;
+  end else begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      window_aw_taken = 1;
+      window_write_addr = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      window_w_taken = 1;
+      window_write_data = s_axil_wdata;
+      window_write_strobe = s_axil_wstrb;
+    end
+    if (window_aw_taken && window_w_taken) begin
+      window_write(window_write_addr, window_write_data, window_write_strobe);
+      window_aw_taken = 0;
+      window_w_taken = 0;
+    end
+  end
+
+  if (axi_rst_n && m_axi_arvalid && m_axi_arready) begin
+    bursts_checked++;
+    if (int'(m_axi_arid) > MAX_READ_ID) begin
+      id_breaches++;
+      check(0, $sformatf("read burst at %h with ID %0d, which no read client uses, at cycle %0d", m_axi_araddr,
+                         m_axi_arid, cycle));
+    end
+    if (!burst_allowed(addr_t'(m_axi_araddr), int'(m_axi_arlen), 0)) begin
+      firewall_breaches++;
+      check(0, $sformatf("read burst of ID %0d at %h, %0d beats, outside every read window at cycle %0d",
+                         m_axi_arid, m_axi_araddr, m_axi_arlen + 1, cycle));
+    end
+  end
+  if (axi_rst_n && m_axi_awvalid && m_axi_awready) begin
+    bursts_checked++;
+    if (m_axi_awid != STATE_WRITE_ID && m_axi_awid != COMPLETION_ID) begin
+      id_breaches++;
+      check(0, $sformatf("write burst at %h with ID %0d, which no write client uses, at cycle %0d", m_axi_awaddr,
+                         m_axi_awid, cycle));
+    end
+    if (!burst_allowed(addr_t'(m_axi_awaddr), int'(m_axi_awlen), 1)) begin
+      firewall_breaches++;
+      check(0, $sformatf("write burst of ID %0d at %h, %0d beats, outside every write window at cycle %0d",
+                         m_axi_awid, m_axi_awaddr, m_axi_awlen + 1, cycle));
+    end
+  end
+end
+
+// A tenant whose INT_ENABLE is zero must hold its irq low. The enables are followed from the
+// AXI4-Lite port. A write can take effect before its response, so a tenant is not checked from
+// the address of an INT_ENABLE write until its response, and then from the second cycle after
+// it. A tenant reset clears the enables only when it ends, so a tenant is not checked from its
+// RESET write until its next INT_ENABLE write answered OKAY.
+localparam int IRQ_SETTLE = 2;
+
+int unsigned int_enable_addr[16];
+int unsigned reset_addr;
+int unsigned status_addr;
+logic [1:0] int_enable_now[16];
+logic [15:0] int_enable_writing;
+logic [15:0] tenant_reset_seen;
+longint int_enable_since[16];
+longint masked_irq_cycles = 0;
+logic [16:0] snoop_addr;
+logic [31:0] snoop_data;
+logic [3:0] snoop_strobe;
+
+initial begin
+  for (int tenant = 0; tenant < 16; tenant++) int_enable_addr[tenant] = tenant_reg(tenant, "INT_ENABLE");
+  reset_addr = regs("RESET");
+  status_addr = regs("STATUS");
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (int_enable_now[tenant]) begin
+      int_enable_now[tenant] = '0;
+      int_enable_since[tenant] = cycle;
+    end
+    int_enable_writing = '0;
+    tenant_reset_seen = '0;
+  end else begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      snoop_addr = s_axil_awaddr;
+      for (int tenant = 0; tenant < 16; tenant++) begin
+        if (s_axil_awaddr == 17'(int_enable_addr[tenant])) int_enable_writing[tenant] = 1;
+      end
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      snoop_data = s_axil_wdata;
+      snoop_strobe = s_axil_wstrb;
+    end
+    if (s_axil_bvalid && s_axil_bready) begin
+      for (int tenant = 0; tenant < 16; tenant++) begin
+        if (snoop_addr == 17'(int_enable_addr[tenant])) begin
+          if (s_axil_bresp == 2'b00) begin
+            if (snoop_strobe[0]) int_enable_now[tenant] = snoop_data[1:0];
+            tenant_reset_seen[tenant] = 0;
+          end
+          int_enable_writing[tenant] = 0;
+          int_enable_since[tenant] = cycle;
+        end
+        if (snoop_addr == 17'(reset_addr) && s_axil_bresp == 2'b00 && snoop_strobe[tenant/8] && snoop_data[tenant]) begin
+          tenant_reset_seen[tenant] = 1;
+        end
+      end
+    end
+    for (int tenant = 0; tenant < 16; tenant++) begin
+      if (!int_enable_writing[tenant] && !tenant_reset_seen[tenant] && int_enable_now[tenant] == 0 &&
+          cycle > int_enable_since[tenant] + IRQ_SETTLE) begin
+        masked_irq_cycles++;
+        check(irq[tenant] !== 1'b1, $sformatf("irq of tenant %0d high with INT_ENABLE zero at cycle %0d", tenant,
+                                              cycle));
+      end
+    end
+  end
+end
+
+// STATUS.IDLE promises that nothing is outstanding on the master, so a read of STATUS that
+// returns IDLE must have seen the master quiet in some cycle between its address and its data.
+logic status_read_open = 0;
+logic master_quiet_seen = 0;
+longint idle_reads_checked = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    status_read_open = 0;
+  end else begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      status_read_open = s_axil_araddr == 17'(status_addr);
+      master_quiet_seen = 0;
+    end
+    if (mem.reads_outstanding == 0 && mem.writes_outstanding == 0 && !m_axi_arvalid && !m_axi_awvalid &&
+        !m_axi_wvalid) begin
+      master_quiet_seen = 1;
+    end
+    if (s_axil_rvalid && s_axil_rready && status_read_open) begin
+      if (s_axil_rresp == 2'b00 && (s_axil_rdata & regs("STATUS_IDLE")) != 0) begin
+        idle_reads_checked++;
+        check(master_quiet_seen, $sformatf("STATUS reads IDLE at cycle %0d with the master busy throughout the read",
+                                           cycle));
+      end
+      status_read_open = 0;
+    end
+  end
+end
+
 // Expected ERR_STATUS of every tenant. A block reset clears it, and so do an accepted tenant
 // reset and an accepted W1C write for their bits. A record with a status other than 0 adds
 // JOB_ERROR, and a test adds the bits of any other fault it causes with expect_err_status.
@@ -511,6 +742,10 @@ task automatic finish(string name);
   check_err_status(name);
   check(lite.response_errors == 0, $sformatf("%0d AXI4-Lite writes answered other than expected",
                                              lite.response_errors));
+  $display("%s: %0d bursts checked against %0d window settings, %0d outside, %0d with a wrong ID", name,
+           bursts_checked, windows_seen.size(), firewall_breaches, id_breaches);
+  $display("%s: %0d tenant cycles with INT_ENABLE zero, %0d reads of STATUS.IDLE checked", name,
+           masked_irq_cycles, idle_reads_checked);
   if (errors != 0) $fatal(1, "%0d checks failed", errors);
   $display("PASS %s", name);
   $finish;
