@@ -419,7 +419,8 @@ always @(posedge clk) begin
           int_enable_writing[tenant] = 0;
           int_enable_since[tenant] = cycle;
         end
-        if (snoop_addr == 17'(reset_addr) && s_axil_bresp == 2'b00 && snoop_strobe[tenant/8] && snoop_data[tenant]) begin
+        if (snoop_addr == 17'(reset_addr) && s_axil_bresp == 2'b00 && snoop_strobe[tenant/8] &&
+            snoop_data[tenant]) begin
           tenant_reset_seen[tenant] = 1;
         end
       end
