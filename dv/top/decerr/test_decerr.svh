@@ -70,8 +70,9 @@ if (1) begin : decerr
     wait_record(job_id_of(long_job), both, LIMIT);
     wait_record(job_id_of(short_job), both, LIMIT);
     mem.error_ranges.delete();
-    $display("weight read DECERR: job %0h ended with status %0d", job_id_of(long_job),
-             got_records[job_id_of(long_job)].status);
+    check(got_records[job_id_of(long_job)].status == ST_BUS,
+          $sformatf("weight read DECERR: job %0h ended with status %0d", job_id_of(long_job),
+                    got_records[job_id_of(long_job)].status));
 
     // The descriptor read of ring entry 2 answers DECERR, so its record carries job ID 0
     moved_job = job_index(SUBJECT, 2);
@@ -80,9 +81,10 @@ if (1) begin : decerr
     want_records[0] = bus_error_record(0);
     want_jobs[SUBJECT]++;
     ring_doorbell(SUBJECT, 3);
-    wait_record(0, both, LIMIT);
+    collect_tenant(SUBJECT, 1, LIMIT);
     mem.error_ranges.delete();
-    $display("descriptor read DECERR: record with status %0d", got_records[0].status);
+    check(got_records.exists(0) && got_records[0].status == ST_BUS,
+          "descriptor read DECERR: no bus error record with job ID 0");
 
     // The same job again from entry 3, with the write of its first h column answering DECERR.
     // Step (0, 0) writes that column, so the record names layer 0 and frame 0.
@@ -97,8 +99,9 @@ if (1) begin : decerr
     ring_doorbell(SUBJECT, 4);
     wait_record(job_id_of(moved_job), both, LIMIT);
     mem.error_ranges.delete();
-    $display("state write DECERR: job %0h ended with status %0d", job_id_of(moved_job),
-             got_records[job_id_of(moved_job)].status);
+    check(got_records[job_id_of(moved_job)].status == ST_BUS,
+          $sformatf("state write DECERR: job %0h ended with status %0d", job_id_of(moved_job),
+                    got_records[job_id_of(moved_job)].status));
 
     wait_records(want_records.size(), both, 2 * LIMIT);
     check_counter(SUBJECT, "ERRORS_LO", 3);
