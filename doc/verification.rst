@@ -81,6 +81,17 @@ BREADY are low, and from the second cycle after release RREADY and BREADY are hi
 one 16-byte record. A zero strobe is let through because the bus stage may finish a
 cut burst that way after a block reset.
 
+Four more checks run in every test. Every read and write burst must lie wholly inside a
+window that allows its direction. The bench learns the windows from the register writes
+it sees and keeps every setting a window has had since the last block reset, because a
+burst checked before a window was narrowed may still go out. The bus carries no tenant,
+so a burst inside another tenant's window passes this check and shows only in the image
+compare and the records. Read IDs must be 0 to 4 and write IDs 5 or 6. A tenant's
+``irq`` must stay low while its ``INT_ENABLE`` is zero, and a ``STATUS`` read that
+returns IDLE must have seen the master quiet for at least one cycle during the read.
+At the end each test prints how many bursts, window settings, masked cycles and IDLE
+reads these checks saw.
+
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice.
 
@@ -294,6 +305,16 @@ size.
      - operands, state, outputs, weights and rings across 16 MB boundaries and 4 KB pages
    * - ``client_stalls``
      - descriptor, bias, state-write and completion requests held off by the DMA unit
+   * - ``decerr``
+     - DECERR on two weight beats, a descriptor read, a state write and a completion
+       record write. Each job ends with status 3, a record write with DECERR still moves
+       ``CRING_PROD``, sets ``CPL_WRITE`` and leaves memory untouched, and the other
+       tenant stays bit-exact.
+   * - ``ring_off``
+     - ``DRING_SIZE`` of 1 and then 0. A doorbell is dropped with ``DB_RANGE``, the error
+       count and the interrupt, nothing of the tenant is read for 3,000 cycles, and
+       ``STATUS.IDLE`` clears after a valid doorbell and returns when its six jobs end
+       bit-exact.
 
 Directed formats
 ----------------
