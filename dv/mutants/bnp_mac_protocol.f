@@ -1,0 +1,2 @@
+rtl/bnp_pkg.sv
+dv/mutants/bnp_mac_protocol.sv
