@@ -869,7 +869,10 @@ A survivor that is equivalent to the RTL is listed in ``dv/mutants/waived.tsv`` 
 proved or waived, with its reason. A proved row is proved equal to the RTL by
 ``dv/mutants/equiv``, which the runner runs again whenever the row survives, and the row
 passes only if the proof closes. A waived row rests on its written reason, and the
-whole table may have at most two.
+whole table may have at most two. The table now has 5 rows proved equivalent (m08, m33,
+m42, m60 and m72) and 1 waived (m68), and the other 61 were killed in the timed run
+below. ``make mutants MUTANTS="m42 m68" MUTANT_PROOF_SIZES=pnr`` passes both, m42 as
+proved and m68 as waived, in 142 s with ``JOBS=1``.
 
 ``equiv`` elaborates the RTL and the mutated copy once each, flat, with the mutated
 module as top. A module with interface ports is proved through a wrapper with flat
@@ -887,6 +890,18 @@ size) or with one partition for the whole unit. m33 is therefore proved by yosys
 starting at zero, and is marked ``dprove`` in ``waived.tsv``. Two faults planted in
 ``bnp_mac`` (a flipped part test and a weight register that reads itself) are reported
 not equivalent by the same proof.
+
+A one-line fault can leave the elaborated design unchanged, for example where it only
+rewrites a constant. A row marked ``netlists`` is proved by comparing the two flat
+netlists that eqy would read, written as RTLIL, once their source location attributes
+(``attribute \src``) are deleted. They differ there only because gold and gate are
+read from different folders. The rest of the two files must be identical byte for
+byte, so every cell, parameter, wire and connection is compared, and identical netlists
+are equal from any state. The comparison reports a difference for killed rows such as
+m06 and m41. m42 narrows the cast of a constant that fits either width, and it is
+proved this way. eqy on the same netlists proved 451 of the 860 partitions at the pnr
+size in 32 minutes (860 MB) before it was stopped, which would add about an hour per
+size to every run of the table.
 
 .. list-table::
    :header-rows: 1
@@ -908,6 +923,11 @@ not equivalent by the same proof.
      - proved once by ``dprove -b -r`` run by hand on a miter built by an earlier form
        of the script (131 s after about 13 minutes to build the miter). The committed
        script's run was ended by the kernel at 13.5 GB.
+   * - m42
+     - ``bnp_job_fetch``
+     - identical flat netlists
+     - 9 s (4,616 cells)
+     - 11 s (4,611 cells)
    * - m60
      - ``bnp_act_fn``
      - eqy, 31 partitions
@@ -924,22 +944,41 @@ size only, because the full-size proof of m33 takes about 20 minutes and more me
 than a CI machine can be expected to have, most of it to build the miter (72,154
 registers and 2.2 million AND gates).
 
-Two rows are waived. m42 narrows the cast of a constant that fits either width.
-``equiv --netlists m42`` finds the elaborated netlists identical at both sizes, but
-that only compares the netlists module by module and is not a proof, and the eqy proof
-of ``bnp_job_fetch`` with its flop RAMs was too heavy to run to its end. m68 resets a
-control register of the MAC array to 1 in place of 0, which changes only what the
-accumulators add while reset is asserted. eqy cannot prove it, because the registers
-differ during reset, and a SymbiYosys proof from reset with abc pdr did not close in 15
-minutes. ``dprove``, which compares the outputs in every cycle from an all-zero state
-with reset free, finds a difference in frame 156 of a random trace. Replayed as a Yosys
-witness, the trace shows that the accumulators take the tree sum at each reset edge,
-and that the fault reaches a row only where the first weight group after a reset has
-its start-of-row flag low. The weight decoder never sends such a group, because it
-raises the flag wherever its in-row count is zero, and that count is reset with the
-array and at the start of every matrix. Such a group would also fail the array's own
-assertion ``a_acc_same_row``. No test that keeps to the group protocol can therefore
-kill m68. The waiver in ``dv/mutants/waived.tsv`` gives the trace frame by frame.
+One row is waived. m68 resets a control register of the MAC array to 1 in place of 0,
+which changes only what the accumulators add while reset is asserted. eqy cannot prove
+it, because the registers differ during reset. ``dprove``, which compares the outputs
+in every cycle from an all-zero state with reset free, finds a difference in frame 156
+of a random trace. Replayed as a Yosys witness, the trace shows that the accumulators
+take the tree sum at each reset edge, and that the fault reaches a row only where the
+first weight group after a reset has its start-of-row flag low. The weight decoder
+never sends such a group, because it raises the flag wherever its in-row count is zero,
+and that count is reset with the array and at the start of every matrix. Such a group
+would also fail the array's own assertion ``a_acc_same_row``. No test that keeps to the
+group protocol can therefore kill m68. The waiver in ``dv/mutants/waived.tsv`` gives
+the trace frame by frame.
+
+A proof of m68 under the group protocol has not closed. ``equiv --protocol m68`` builds
+the same miter as a from-reset row and assumes the input rules in
+``dv/mutants/bnp_mac_protocol.sv``. These are the row count proof's rules, or weaker
+ones:
+
+* a step command comes only while ``cmd_ready`` is high, and never for a tag whose
+  last step the array has not reported done,
+* a group comes only for a tag between its command and its kill,
+* a group starts a row exactly when its tag has no row open, and
+* a group that does not start a row follows an unfinished group of the same tag.
+
+The miter gives each gate register its gold twin's value in the first cycle through a
+mux, so that abc ``scorr`` can pair the registers by induction. At the pnr size scorr
+leaves 6,869 of the 14,891 registers, and abc pdr is still open at the 900 s limit of
+the script (673 MB at most). With every group and command rule of the row count proof
+assumed instead, it is open at the limit as well (695 MB). The rules do not hide a real
+difference. On the model that ``equiv --protocol m56`` writes for m56, whose issue stage
+takes a group only while the skid register is full, abc bmc3 run by hand finds the
+outputs differ in frame 3. The row count proof states
+by hand how groups chain from the issue stage to the accumulators, and pdr would have
+to find that chain here together with the equality of every bit of the hold and skid
+rows.
 
 Run time
 --------
@@ -957,4 +996,5 @@ tests first.
 
 In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
 the whole table took 1,281 s. All 67 rows passed (61 killed, 4 proved equivalent and 2
-waived), with 2,658 of 4,490 compiles served from the cache.
+waived), with 2,658 of 4,490 compiles served from the cache. That run had m42 waived,
+and its proof at the pnr size now adds about 10 s.
