@@ -1,34 +1,50 @@
 # The proof is cut in two at the weight group interface (bnp_wgrp_if). Task wdec proves
 # that bnp_wdec keeps the rules of row_count_groups.sv for every group the MAC array
-# takes, whatever its ready does. Task mac assumes exactly those rules, through the same
-# module, and checks the row counts and row order of bnp_mac. Neither task assumes
+# takes, whatever its ready does. The mac tasks assume exactly those rules, through the
+# same module, and check the row counts and row order of bnp_mac. Neither half assumes
 # anything of the other unit beyond these rules, and each has its own invariants. The
 # cover tasks show that both halves reach a step reported OK.
+#
+# The MAC array half is one induction split into nine tasks. Task mac asserts the
+# property (row_count_rows.sv), and each mac_<part> task one part of the harness
+# invariants (PART in row_count_mac_top.sv). Every task assumes the harness parts it
+# does not assert as they stood a cycle earlier, so the MAC array half is proved only
+# when all nine pass. The cover task runs with the assumptions of task mac.
 [tasks]
 wdec prove
 mac prove
-mac_bmc bmc mac
+mac_queue prove mac lemma
+mac_slots prove mac lemma
+mac_final prove mac lemma
+mac_runs prove mac lemma
+mac_row_chain prove mac lemma
+mac_group_chain prove mac lemma
+mac_stages prove mac lemma
+mac_pipe prove mac lemma
 wdec_cover cover wdec
 mac_cover cover mac
 
 [options]
 prove: mode prove
 prove: depth 1
-bmc: mode bmc
-bmc: depth 15
 cover: mode cover
 mac_cover: depth 16
 # The decoder registers its beat inputs, so its first projection row ends a cycle later.
 wdec_cover: depth 18
 
 [engines]
-~bmc: smtbmc bitwuzla
-bmc: abc bmc3
+smtbmc bitwuzla
 
 [script]
 wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
 wdec: prep -top row_count_wdec_top
-mac: read_slang -D BNP_FORMAL --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv
+--pycode-begin--
+# PART follows row_count_pkg.sv, and the cover task takes part 1 with task mac.
+parts = ["mac", "mac_queue", "mac_slots", "mac_final", "mac_runs", "mac_row_chain",
+         "mac_group_chain", "mac_stages", "mac_pipe"]
+part = parts.index(task) + 1 if task in parts else 1
+output("mac: read_slang -D BNP_FORMAL -G PART=%d --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv" % part)
+--pycode-end--
 mac: prep -top row_count_mac_top
 flatten
 # The request issuers, the weight RAM and the bias RAM get free outputs, so which beat is kept or
@@ -48,9 +64,8 @@ mac: cutpoint row_count_mac_top/c:*u_mac.s0.bias_* row_count_mac_top/c:*u_mac.sp
 mac: cutpoint row_count_mac_top/c:*u_mac.stage*.bias_* row_count_mac_top/c:*u_mac.bias_?
 mac: cutpoint row_count_mac_top/c:*u_mac.hold.acc_* row_count_mac_top/c:u_mac.skid_sums
 mac: memory_map
-# The bounded check keeps the property's own assertions and drops the induction
-# invariants of the harness, which only slow it down.
-mac_bmc: chformal -assert -remove row_count_mac_top/c:* row_count_mac_top/c:u_rows.* %d
+# The invariant parts are proved without the property.
+lemma: chformal -assert -remove row_count_mac_top/c:u_rows.*
 opt_clean
 
 [files]

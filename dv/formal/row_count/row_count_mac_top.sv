@@ -4,7 +4,9 @@
 module row_count_mac_top
   import bnp_pkg::*;
   import row_count_pkg::*;
-(
+#(
+    parameter int PART = PART_ALL
+) (
     input logic clk,
     input logic rst_n,
 
@@ -127,6 +129,32 @@ module row_count_mac_top
   end
 
   // Auxiliary invariants of the induction
+
+  // The task of one part asserts that part's invariants and assumes the other parts only
+  // as they stood a cycle earlier, which is what a single induction over all of them
+  // assumes too. If some part first failed in cycle t, every other part held up to t - 1,
+  // so the failing part's own task rules out t. PART_ALL asserts every part and assumes
+  // none, and PART_ROWS asserts none of them.
+  logic [PARTS-1:PART_QUEUE] held;
+  logic [PARTS-1:PART_QUEUE] held_before;
+
+  // The delay is this register rather than chformal -delay, because the prep step of
+  // SymbiYosys (chformal -early) would take such a delay out again and leave the parts
+  // assuming each other in the same cycle. It has no reset: its first value is free, and
+  // the assumption then binds only this register.
+  always_ff @(posedge clk) begin
+    held_before <= held;
+  end
+
+  always_comb begin
+    for (int p = PART_QUEUE; p < PARTS; p++) begin
+      if ((PART == PART_ALL) || (PART == p)) begin
+        assert (held[p]);
+      end else begin
+        assume (held_before[p]);
+      end
+    end
+  end
 
   // Same sizes as in bnp_mac
   localparam int SKID_BY_SIZE = 4096 / (STREAMS * 2 * ACC_W);
@@ -340,70 +368,75 @@ module row_count_mac_top
 
   // Queue entries and their steps
   always_comb begin
+    held[PART_QUEUE] = 1'b1;
     if (rst_n) begin
       for (int e = 0; e < 2; e++) begin
         if (valid[e]) begin
-          assert (u_env.mac_busy[entry_tag[e]]);
-          assert (fields_ok(fields[entry_tag[e]]));
+          held[PART_QUEUE] &= u_env.mac_busy[entry_tag[e]];
+          held[PART_QUEUE] &= (fields_ok(fields[entry_tag[e]]));
           if (open[entry_tag[e]]) begin
-            assert (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
-                    (next_meta[entry_tag[e]].tag == entry_tag[e]));
+            held[PART_QUEUE] &= (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
+                                 (next_meta[entry_tag[e]].tag == entry_tag[e]));
           end
-          assert (plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM));
-          assert (open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]));
+          held[PART_QUEUE] &= (plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM));
+          held[PART_QUEUE] &= (open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]));
           if (finished[e] || finish[e]) begin
-            assert (u_rows.out_done[entry_tag[e]]);
+            held[PART_QUEUE] &= u_rows.out_done[entry_tag[e]];
           end
           if (u_rows.out_done[entry_tag[e]]) begin
-            assert (final_taken[entry_tag[e]]);
+            held[PART_QUEUE] &= final_taken[entry_tag[e]];
           end
         end
-        assert (!failed[e]);
+        held[PART_QUEUE] &= !failed[e];
       end
-      assert (!(valid[0] && valid[1] && (entry_tag[0] == entry_tag[1])));
-      assert (!step.done_valid || (u_env.mac_busy[step.done_tag] &&
+      held[PART_QUEUE] &= (!(valid[0] && valid[1] && (entry_tag[0] == entry_tag[1])));
+      held[PART_QUEUE] &= (!step.done_valid || (u_env.mac_busy[step.done_tag] &&
           !(valid[0] && (entry_tag[0] == step.done_tag)) &&
           !(valid[1] && (entry_tag[1] == step.done_tag))));
       for (int t = 0; t < STEP_TAGS; t++) begin
-        assert (!open[t] || tag_held(TAG_W'(t)));
-        assert (!final_taken[t] || (!open[t] && !row_open[t]));
+        held[PART_QUEUE] &= (!open[t] || tag_held(TAG_W'(t)));
+        held[PART_QUEUE] &= (!final_taken[t] || (!open[t] && !row_open[t]));
       end
     end
   end
 
   // Every item belongs to a step in the queue and is a group or row that step can have
   always_comb begin
+    held[PART_SLOTS] = 1'b1;
     if (rst_n) begin
       for (int k = 0; k < SLOTS; k++) begin
         if (slot[k].valid) begin
-          assert (tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag));
-          assert (!u_rows.out_done[slot[k].tag]);
-          assert (row_ok(fields[slot[k].tag], slot[k].meta));
-          assert (slot[k].count != '0);
-          assert (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta));
-          assert (slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))));
-          assert (slot[k].eor == (slot[k].count == groups_of(fields[slot[k].tag], slot[k].meta)));
+          held[PART_SLOTS] &= (tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag));
+          held[PART_SLOTS] &= !u_rows.out_done[slot[k].tag];
+          held[PART_SLOTS] &= (row_ok(fields[slot[k].tag], slot[k].meta));
+          held[PART_SLOTS] &= (slot[k].count != '0);
+          held[PART_SLOTS] &= (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta));
+          held[PART_SLOTS] &= (slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))));
+          held[PART_SLOTS] &= (slot[k].eor == (slot[k].count == groups_of(
+              fields[slot[k].tag], slot[k].meta
+          )));
         end
       end
       if (s0_valid) begin
-        assert (s0.phase == phase_of(s0.row));
+        held[PART_SLOTS] &= (s0.phase == phase_of(s0.row));
       end
       if (spare_valid) begin
-        assert (spare.phase == phase_of(spare.row));
+        held[PART_SLOTS] &= (spare.phase == phase_of(spare.row));
       end
-      a_run_tag : assert (!u_rows.acc_open || (u_rows.run_meta.tag == u_rows.run_tag));
+      held[PART_SLOTS] &= (!u_rows.acc_open || (u_rows.run_meta.tag == u_rows.run_tag));
     end
   end
 
   // A step's final row, or the last group of it, is the newest item of its step inside,
   // and its final group has been taken at the interface
   always_comb begin
+    held[PART_FINAL] = 1'b1;
     if (rst_n) begin
       for (int p = 0; p < SLOTS; p++) begin
         if (slot[p].valid && slot[p].eor && final_of(fields[slot[p].tag], slot[p].meta)) begin
-          assert (final_taken[slot[p].tag]);
+          held[PART_FINAL] &= final_taken[slot[p].tag];
           for (int q = p + 1; q < SLOTS; q++) begin
-            assert (!slot[q].valid || (slot[q].tag != slot[p].tag));
+            held[PART_FINAL] &= (!slot[q].valid || (slot[q].tag != slot[p].tag));
           end
         end
       end
@@ -414,6 +447,7 @@ module row_count_mac_top
   // row continues the group before it. Groups of a killed step past the issue stage
   // still reach the accumulators.
   always_comb begin
+    held[PART_RUNS] = 1'b1;
     if (rst_n) begin
       logic  seen;
       slot_t ahead;
@@ -422,7 +456,7 @@ module row_count_mac_top
       for (int k = SLOT_RUN; k < SLOTS; k++) begin
         if (slot[k].valid && ((k < SLOT_S0) || !tag_dead(slot[k].tag))) begin
           if (!slot[k].sor && (k != SLOT_RUN)) begin
-            assert (seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
+            held[PART_RUNS] &= (seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
                 (slot[k].meta == ahead.meta) && (slot[k].count == ahead.count + 1'b1));
           end
           seen  = 1'b1;
@@ -432,7 +466,7 @@ module row_count_mac_top
 
       // The last group taken is the newest one inside
       if (last_open && open[last_tag]) begin
-        assert (seen && (ahead.tag == last_tag) && !ahead.eor &&
+        held[PART_RUNS] &= (seen && (ahead.tag == last_tag) && !ahead.eor &&
             (ahead.meta == next_meta[last_tag]) && (ahead.count == last_count));
       end
     end
@@ -466,6 +500,7 @@ module row_count_mac_top
   // next row to leave the array up to the next row to finish accumulating. We cut the
   // chain there, so neither half spans every slot.
   always_comb begin
+    held[PART_ROW_CHAIN] = 1'b1;
     if (rst_n) begin
       for (int e = 0; e < 2; e++) begin
         logic [TAG_W-1:0] t;
@@ -478,20 +513,22 @@ module row_count_mac_top
           for (int k = 0; k < SLOT_RUN; k++) begin
             if (slot[k].valid && (slot[k].tag == t)) begin
               if (!seen) begin
-                assert (!u_rows.out_done[t] && (slot[k].meta == u_rows.out_next[t]));
+                held[PART_ROW_CHAIN] &=
+                    (!u_rows.out_done[t] && (slot[k].meta == u_rows.out_next[t]));
               end else begin
-                assert (!final_of(fields[t], newest) &&
-                        (slot[k].meta == next_row(fields[t], newest)));
+                held[PART_ROW_CHAIN] &=
+                    (!final_of(fields[t], newest) && (slot[k].meta == next_row(fields[t], newest)));
               end
               seen   = 1'b1;
               newest = slot[k].meta;
             end
           end
           if (seen) begin
-            assert ((acc_next[t] == next_row(fields[t], newest)) &&
-                    (acc_done[t] == final_of(fields[t], newest)));
+            held[PART_ROW_CHAIN] &= ((acc_next[t] == next_row(fields[t], newest)) &&
+                                     (acc_done[t] == final_of(fields[t], newest)));
           end else begin
-            assert ((acc_next[t] == u_rows.out_next[t]) && (acc_done[t] == u_rows.out_done[t]));
+            held[PART_ROW_CHAIN] &= ((acc_next[t] == u_rows.out_next[t]) &&
+                                     (acc_done[t] == u_rows.out_done[t]));
           end
         end
       end
@@ -501,6 +538,7 @@ module row_count_mac_top
   // The groups of a live step, oldest first, continue its row sequence from the next row
   // to finish accumulating up to its place at the interface
   always_comb begin
+    held[PART_GROUP_CHAIN] = 1'b1;
     if (rst_n) begin
       for (int e = 0; e < 2; e++) begin
         logic [TAG_W-1:0] t;
@@ -513,12 +551,13 @@ module row_count_mac_top
           for (int k = SLOT_RUN; k < SLOTS; k++) begin
             if (slot[k].valid && (slot[k].tag == t)) begin
               if (!seen) begin
-                assert (!acc_done[t] && (slot[k].meta == acc_next[t]));
+                held[PART_GROUP_CHAIN] &= (!acc_done[t] && (slot[k].meta == acc_next[t]));
               end else if (ahead.eor) begin
-                assert (!final_of(fields[t], ahead.meta) &&
-                        (slot[k].meta == next_row(fields[t], ahead.meta)) && slot[k].sor);
+                held[PART_GROUP_CHAIN] &=
+                    (!final_of(fields[t], ahead.meta) &&
+                     (slot[k].meta == next_row(fields[t], ahead.meta)) && slot[k].sor);
               end else begin
-                assert ((slot[k].meta == ahead.meta) && !slot[k].sor &&
+                held[PART_GROUP_CHAIN] &= ((slot[k].meta == ahead.meta) && !slot[k].sor &&
                     (slot[k].count == ahead.count + 1'b1));
               end
               seen  = 1'b1;
@@ -526,17 +565,18 @@ module row_count_mac_top
             end
           end
           if (!seen) begin
-            assert (acc_done[t] ? final_taken[t] :
+            held[PART_GROUP_CHAIN] &= (acc_done[t] ? final_taken[t] :
                 ((row_open[t] || !final_taken[t]) && (acc_next[t] == next_meta[t])));
           end else if (ahead.eor) begin
             // A row may have been left open behind it by a step the decoder stopped.
             if (final_of(fields[t], ahead.meta)) begin
-              assert (final_taken[t]);
+              held[PART_GROUP_CHAIN] &= final_taken[t];
             end else begin
-              assert (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta)));
+              held[PART_GROUP_CHAIN] &=
+                  (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta)));
             end
           end else begin
-            assert (row_open[t] && (next_meta[t] == ahead.meta));
+            held[PART_GROUP_CHAIN] &= (row_open[t] && (next_meta[t] == ahead.meta));
           end
         end
       end
@@ -545,8 +585,9 @@ module row_count_mac_top
 
   // Each read stage against the accumulate-stage counter: a group that does not start a
   // row continues the next older group in flight, or the run already accumulating
-  for (genvar i = 0; i < PIPE_STAGES; i++) begin : g_stage_run
-    always_comb begin
+  always_comb begin
+    held[PART_STAGES] = 1'b1;
+    for (int i = 0; i < PIPE_STAGES; i++) begin
       if (rst_n && stage_valid[i]) begin
         logic [TAG_W-1:0] older_tag;
         row_meta_t older_meta;
@@ -575,26 +616,27 @@ module row_count_mac_top
           linked &= !older_eor && (older_tag == stage_tag[i]) && (older_meta == stage_meta[i]);
           linked &= (older_count + 1'b1 == stage_count[i]);
         end
-        a_stage_run : assert (linked);
+        held[PART_STAGES] &= linked;
       end
     end
   end
 
   // Skid rows, and a row credit for every row past its last read
   always_comb begin
+    held[PART_PIPE] = 1'b1;
     if (rst_n) begin
-      a_owed :
-      assert (32'(owed) == 32'($countones(
+      held[PART_PIPE] &= (32'(owed) == 32'($countones(
           stage_valid & stage_eor
       )) + 32'(bias_valid) + 32'(skid_count) + 32'(hold_valid));
-      a_owed_max : assert (32'(owed) <= SKID_ROWS + 1);
-      a_skid_count : assert (32'(skid_count) <= SKID_ROWS);
-      a_skid_ptr : assert (skid_wr == skid_rd + SKID_PTR_W'(skid_count));
-      a_skid_hold : assert ((skid_count == '0) || hold_valid);
+      held[PART_PIPE] &= (32'(owed) <= SKID_ROWS + 1);
+      held[PART_PIPE] &= (32'(skid_count) <= SKID_ROWS);
+      held[PART_PIPE] &= (skid_wr == skid_rd + SKID_PTR_W'(skid_count));
+      held[PART_PIPE] &= ((skid_count == '0) || hold_valid);
       for (int k = 0; k < SKID_ROWS; k++) begin
-        assert (skid_valid[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == (k < 32'(skid_count)));
+        held[PART_PIPE] &=
+            (skid_valid[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == (k < 32'(skid_count)));
         if (k < 32'(skid_count)) begin
-          assert (skid_meta[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == queued_meta[k]);
+          held[PART_PIPE] &= (skid_meta[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == queued_meta[k]);
         end
       end
     end

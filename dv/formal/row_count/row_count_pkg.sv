@@ -120,4 +120,17 @@ package row_count_pkg;
                                       ((fields.proj_rows == '0) && (fields.proj_groups == '0)));
   endfunction
 
+  // Parts of the MAC array proof, each a task of its own
+  localparam int PART_ALL = 0;
+  localparam int PART_ROWS = 1;
+  localparam int PART_QUEUE = 2;
+  localparam int PART_SLOTS = 3;
+  localparam int PART_FINAL = 4;
+  localparam int PART_RUNS = 5;
+  localparam int PART_ROW_CHAIN = 6;
+  localparam int PART_GROUP_CHAIN = 7;
+  localparam int PART_STAGES = 8;
+  localparam int PART_PIPE = 9;
+  localparam int PARTS = 10;
+
 endpackage
