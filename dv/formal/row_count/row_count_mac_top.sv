@@ -148,13 +148,17 @@ module row_count_mac_top
 
   always_comb begin
     for (int p = PART_QUEUE; p < PARTS; p++) begin
-      if ((PART == PART_ALL) || (PART == p)) begin
-        assert (held[p]);
-      end else begin
+      if ((PART != PART_ALL) && (PART != p)) begin
         assume (held_before[p]);
       end
     end
   end
+
+  // Each invariant is an assertion of its own in the tasks that assert its part, which
+  // the solver takes much better than one assertion of the part's conjunction.
+`define ROW_COUNT_INV(part, cond) \
+  if ((PART == PART_ALL) || (PART == (part))) assert (cond); \
+  if (!(cond)) held[part] = 1'b0;
 
   // Same sizes as in bnp_mac
   localparam int SKID_BY_SIZE = 4096 / (STREAMS * 2 * ACC_W);
@@ -372,30 +376,30 @@ module row_count_mac_top
     if (rst_n) begin
       for (int e = 0; e < 2; e++) begin
         if (valid[e]) begin
-          held[PART_QUEUE] &= u_env.mac_busy[entry_tag[e]];
-          held[PART_QUEUE] &= (fields_ok(fields[entry_tag[e]]));
+          `ROW_COUNT_INV(PART_QUEUE, u_env.mac_busy[entry_tag[e]])
+          `ROW_COUNT_INV(PART_QUEUE, fields_ok(fields[entry_tag[e]]))
           if (open[entry_tag[e]]) begin
-            held[PART_QUEUE] &= (row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
-                                 (next_meta[entry_tag[e]].tag == entry_tag[e]));
+            `ROW_COUNT_INV(PART_QUEUE, row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
+                                       (next_meta[entry_tag[e]].tag == entry_tag[e]))
           end
-          held[PART_QUEUE] &= (plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM));
-          held[PART_QUEUE] &= (open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]));
+          `ROW_COUNT_INV(PART_QUEUE, plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM))
+          `ROW_COUNT_INV(PART_QUEUE, open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]))
           if (finished[e] || finish[e]) begin
-            held[PART_QUEUE] &= u_rows.out_done[entry_tag[e]];
+            `ROW_COUNT_INV(PART_QUEUE, u_rows.out_done[entry_tag[e]])
           end
           if (u_rows.out_done[entry_tag[e]]) begin
-            held[PART_QUEUE] &= final_taken[entry_tag[e]];
+            `ROW_COUNT_INV(PART_QUEUE, final_taken[entry_tag[e]])
           end
         end
-        held[PART_QUEUE] &= !failed[e];
+        `ROW_COUNT_INV(PART_QUEUE, !failed[e])
       end
-      held[PART_QUEUE] &= (!(valid[0] && valid[1] && (entry_tag[0] == entry_tag[1])));
-      held[PART_QUEUE] &= (!step.done_valid || (u_env.mac_busy[step.done_tag] &&
-          !(valid[0] && (entry_tag[0] == step.done_tag)) &&
-          !(valid[1] && (entry_tag[1] == step.done_tag))));
+      `ROW_COUNT_INV(PART_QUEUE, !(valid[0] && valid[1] && (entry_tag[0] == entry_tag[1])))
+      `ROW_COUNT_INV(PART_QUEUE, !step.done_valid || (u_env.mac_busy[step.done_tag] &&
+                                 !(valid[0] && (entry_tag[0] == step.done_tag)) &&
+                                 !(valid[1] && (entry_tag[1] == step.done_tag))))
       for (int t = 0; t < STEP_TAGS; t++) begin
-        held[PART_QUEUE] &= (!open[t] || tag_held(TAG_W'(t)));
-        held[PART_QUEUE] &= (!final_taken[t] || (!open[t] && !row_open[t]));
+        `ROW_COUNT_INV(PART_QUEUE, !open[t] || tag_held(TAG_W'(t)))
+        `ROW_COUNT_INV(PART_QUEUE, !final_taken[t] || (!open[t] && !row_open[t]))
       end
     end
   end
@@ -406,24 +410,23 @@ module row_count_mac_top
     if (rst_n) begin
       for (int k = 0; k < SLOTS; k++) begin
         if (slot[k].valid) begin
-          held[PART_SLOTS] &= (tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag));
-          held[PART_SLOTS] &= !u_rows.out_done[slot[k].tag];
-          held[PART_SLOTS] &= (row_ok(fields[slot[k].tag], slot[k].meta));
-          held[PART_SLOTS] &= (slot[k].count != '0);
-          held[PART_SLOTS] &= (slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta));
-          held[PART_SLOTS] &= (slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))));
-          held[PART_SLOTS] &= (slot[k].eor == (slot[k].count == groups_of(
-              fields[slot[k].tag], slot[k].meta
-          )));
+          `ROW_COUNT_INV(PART_SLOTS, tag_held(slot[k].tag) && (slot[k].meta.tag == slot[k].tag))
+          `ROW_COUNT_INV(PART_SLOTS, !u_rows.out_done[slot[k].tag])
+          `ROW_COUNT_INV(PART_SLOTS, row_ok(fields[slot[k].tag], slot[k].meta))
+          `ROW_COUNT_INV(PART_SLOTS, slot[k].count != '0)
+          `ROW_COUNT_INV(PART_SLOTS, slot[k].count <= groups_of(fields[slot[k].tag], slot[k].meta))
+          `ROW_COUNT_INV(PART_SLOTS, slot[k].row || (slot[k].sor == (slot[k].count == K_W'(1))))
+          `ROW_COUNT_INV(PART_SLOTS, slot[k].eor == (slot[k].count ==
+                                     groups_of(fields[slot[k].tag], slot[k].meta)))
         end
       end
       if (s0_valid) begin
-        held[PART_SLOTS] &= (s0.phase == phase_of(s0.row));
+        `ROW_COUNT_INV(PART_SLOTS, s0.phase == phase_of(s0.row))
       end
       if (spare_valid) begin
-        held[PART_SLOTS] &= (spare.phase == phase_of(spare.row));
+        `ROW_COUNT_INV(PART_SLOTS, spare.phase == phase_of(spare.row))
       end
-      held[PART_SLOTS] &= (!u_rows.acc_open || (u_rows.run_meta.tag == u_rows.run_tag));
+      `ROW_COUNT_INV(PART_SLOTS, !u_rows.acc_open || (u_rows.run_meta.tag == u_rows.run_tag))
     end
   end
 
@@ -434,9 +437,9 @@ module row_count_mac_top
     if (rst_n) begin
       for (int p = 0; p < SLOTS; p++) begin
         if (slot[p].valid && slot[p].eor && final_of(fields[slot[p].tag], slot[p].meta)) begin
-          held[PART_FINAL] &= final_taken[slot[p].tag];
+          `ROW_COUNT_INV(PART_FINAL, final_taken[slot[p].tag])
           for (int q = p + 1; q < SLOTS; q++) begin
-            held[PART_FINAL] &= (!slot[q].valid || (slot[q].tag != slot[p].tag));
+            `ROW_COUNT_INV(PART_FINAL, !slot[q].valid || (slot[q].tag != slot[p].tag))
           end
         end
       end
@@ -456,8 +459,9 @@ module row_count_mac_top
       for (int k = SLOT_RUN; k < SLOTS; k++) begin
         if (slot[k].valid && ((k < SLOT_S0) || !tag_dead(slot[k].tag))) begin
           if (!slot[k].sor && (k != SLOT_RUN)) begin
-            held[PART_RUNS] &= (seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
-                (slot[k].meta == ahead.meta) && (slot[k].count == ahead.count + 1'b1));
+            `ROW_COUNT_INV(PART_RUNS, seen && !ahead.eor && (slot[k].tag == ahead.tag) &&
+                                      (slot[k].meta == ahead.meta) &&
+                                      (slot[k].count == ahead.count + 1'b1))
           end
           seen  = 1'b1;
           ahead = slot[k];
@@ -466,8 +470,9 @@ module row_count_mac_top
 
       // The last group taken is the newest one inside
       if (last_open && open[last_tag]) begin
-        held[PART_RUNS] &= (seen && (ahead.tag == last_tag) && !ahead.eor &&
-            (ahead.meta == next_meta[last_tag]) && (ahead.count == last_count));
+        `ROW_COUNT_INV(PART_RUNS, seen && (ahead.tag == last_tag) && !ahead.eor &&
+                                  (ahead.meta == next_meta[last_tag]) &&
+                                  (ahead.count == last_count))
       end
     end
   end
@@ -513,22 +518,22 @@ module row_count_mac_top
           for (int k = 0; k < SLOT_RUN; k++) begin
             if (slot[k].valid && (slot[k].tag == t)) begin
               if (!seen) begin
-                held[PART_ROW_CHAIN] &=
-                    (!u_rows.out_done[t] && (slot[k].meta == u_rows.out_next[t]));
+                `ROW_COUNT_INV(PART_ROW_CHAIN, !u_rows.out_done[t] &&
+                                               (slot[k].meta == u_rows.out_next[t]))
               end else begin
-                held[PART_ROW_CHAIN] &=
-                    (!final_of(fields[t], newest) && (slot[k].meta == next_row(fields[t], newest)));
+                `ROW_COUNT_INV(PART_ROW_CHAIN, !final_of(fields[t], newest) &&
+                                               (slot[k].meta == next_row(fields[t], newest)))
               end
               seen   = 1'b1;
               newest = slot[k].meta;
             end
           end
           if (seen) begin
-            held[PART_ROW_CHAIN] &= ((acc_next[t] == next_row(fields[t], newest)) &&
-                                     (acc_done[t] == final_of(fields[t], newest)));
+            `ROW_COUNT_INV(PART_ROW_CHAIN, (acc_next[t] == next_row(fields[t], newest)) &&
+                                           (acc_done[t] == final_of(fields[t], newest)))
           end else begin
-            held[PART_ROW_CHAIN] &= ((acc_next[t] == u_rows.out_next[t]) &&
-                                     (acc_done[t] == u_rows.out_done[t]));
+            `ROW_COUNT_INV(PART_ROW_CHAIN, (acc_next[t] == u_rows.out_next[t]) &&
+                                           (acc_done[t] == u_rows.out_done[t]))
           end
         end
       end
@@ -551,32 +556,32 @@ module row_count_mac_top
           for (int k = SLOT_RUN; k < SLOTS; k++) begin
             if (slot[k].valid && (slot[k].tag == t)) begin
               if (!seen) begin
-                held[PART_GROUP_CHAIN] &= (!acc_done[t] && (slot[k].meta == acc_next[t]));
+                `ROW_COUNT_INV(PART_GROUP_CHAIN, !acc_done[t] && (slot[k].meta == acc_next[t]))
               end else if (ahead.eor) begin
-                held[PART_GROUP_CHAIN] &=
-                    (!final_of(fields[t], ahead.meta) &&
-                     (slot[k].meta == next_row(fields[t], ahead.meta)) && slot[k].sor);
+                `ROW_COUNT_INV(PART_GROUP_CHAIN, !final_of(fields[t], ahead.meta) && slot[k].sor &&
+                                                 (slot[k].meta == next_row(fields[t], ahead.meta)))
               end else begin
-                held[PART_GROUP_CHAIN] &= ((slot[k].meta == ahead.meta) && !slot[k].sor &&
-                    (slot[k].count == ahead.count + 1'b1));
+                `ROW_COUNT_INV(PART_GROUP_CHAIN, (slot[k].meta == ahead.meta) && !slot[k].sor &&
+                                                 (slot[k].count == ahead.count + 1'b1))
               end
               seen  = 1'b1;
               ahead = slot[k];
             end
           end
           if (!seen) begin
-            held[PART_GROUP_CHAIN] &= (acc_done[t] ? final_taken[t] :
-                ((row_open[t] || !final_taken[t]) && (acc_next[t] == next_meta[t])));
+            `ROW_COUNT_INV(PART_GROUP_CHAIN, acc_done[t] ? final_taken[t] :
+                                             ((row_open[t] || !final_taken[t]) &&
+                                              (acc_next[t] == next_meta[t])))
           end else if (ahead.eor) begin
             // A row may have been left open behind it by a step the decoder stopped.
             if (final_of(fields[t], ahead.meta)) begin
-              held[PART_GROUP_CHAIN] &= final_taken[t];
+              `ROW_COUNT_INV(PART_GROUP_CHAIN, final_taken[t])
             end else begin
-              held[PART_GROUP_CHAIN] &=
-                  (!final_taken[t] && (next_meta[t] == next_row(fields[t], ahead.meta)));
+              `ROW_COUNT_INV(PART_GROUP_CHAIN, !final_taken[t] &&
+                                               (next_meta[t] == next_row(fields[t], ahead.meta)))
             end
           end else begin
-            held[PART_GROUP_CHAIN] &= (row_open[t] && (next_meta[t] == ahead.meta));
+            `ROW_COUNT_INV(PART_GROUP_CHAIN, row_open[t] && (next_meta[t] == ahead.meta))
           end
         end
       end
@@ -616,7 +621,7 @@ module row_count_mac_top
           linked &= !older_eor && (older_tag == stage_tag[i]) && (older_meta == stage_meta[i]);
           linked &= (older_count + 1'b1 == stage_count[i]);
         end
-        held[PART_STAGES] &= linked;
+        `ROW_COUNT_INV(PART_STAGES, linked)
       end
     end
   end
@@ -625,21 +630,23 @@ module row_count_mac_top
   always_comb begin
     held[PART_PIPE] = 1'b1;
     if (rst_n) begin
-      held[PART_PIPE] &= (32'(owed) == 32'($countones(
-          stage_valid & stage_eor
-      )) + 32'(bias_valid) + 32'(skid_count) + 32'(hold_valid));
-      held[PART_PIPE] &= (32'(owed) <= SKID_ROWS + 1);
-      held[PART_PIPE] &= (32'(skid_count) <= SKID_ROWS);
-      held[PART_PIPE] &= (skid_wr == skid_rd + SKID_PTR_W'(skid_count));
-      held[PART_PIPE] &= ((skid_count == '0) || hold_valid);
+      `ROW_COUNT_INV(PART_PIPE, 32'(owed) == 32'($countones(stage_valid & stage_eor)) +
+                                32'(bias_valid) + 32'(skid_count) + 32'(hold_valid))
+      `ROW_COUNT_INV(PART_PIPE, 32'(owed) <= SKID_ROWS + 1)
+      `ROW_COUNT_INV(PART_PIPE, 32'(skid_count) <= SKID_ROWS)
+      `ROW_COUNT_INV(PART_PIPE, skid_wr == skid_rd + SKID_PTR_W'(skid_count))
+      `ROW_COUNT_INV(PART_PIPE, (skid_count == '0) || hold_valid)
       for (int k = 0; k < SKID_ROWS; k++) begin
-        held[PART_PIPE] &=
-            (skid_valid[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == (k < 32'(skid_count)));
+        `ROW_COUNT_INV(PART_PIPE, skid_valid[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] ==
+                                  (k < 32'(skid_count)))
         if (k < 32'(skid_count)) begin
-          held[PART_PIPE] &= (skid_meta[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] == queued_meta[k]);
+          `ROW_COUNT_INV(PART_PIPE, skid_meta[SKID_PTR_W'(skid_rd+SKID_PTR_W'(k))] ==
+                                    queued_meta[k])
         end
       end
     end
   end
+
+`undef ROW_COUNT_INV
 
 endmodule
