@@ -473,9 +473,8 @@ which ``make formal-ci`` cuts to 300 s.
      - Under exactly those group rules, assumed, every row the MAC array accumulates
        holds K / LANES groups of one row, and a step's rows leave the array once each,
        in order, all before its OK.
-     - k-induction, smtbmc with bitwuzla, and the bounded check ``row_count_mac_bmc``
-       with abc bmc3
-     - not closed, bounded check holds to depth 15
+     - k-induction, smtbmc with bitwuzla, in nine tasks
+     - proved, k = 1
    * - ``host_windows``
      - The windows the DMA unit reads always equal a model of the register map built
        from the AXI4-Lite writes the slave accepted, merged under WSTRB and taking effect
@@ -487,22 +486,62 @@ which ``make formal-ci`` cuts to 300 s.
 
 The row-count proof is cut in two at the weight group interface. The decoder half
 asserts the interface rules of ``row_count_groups.sv``, and the MAC array half assumes
-the same module, so together they give the end-to-end property once both close. In the
-MAC array half the sums, biases, weights and operand offsets are cut points with free
-values, and the skid rows' metadata is mapped to flops, so the cone holds only the
-valid, row end, tag and count logic. Its harness reads the skid rows in order from a
+the same module, so together they give the end-to-end property. In the MAC array half
+the sums, biases, weights and operand offsets are cut points with free values, and the
+skid rows' metadata is mapped to flops, so the cone holds only the valid, row end, tag
+and count logic. Its harness reads the skid rows in order from a
 shifted copy that is checked against the skid RAM, follows each step's finished rows
 from the next row to leave up to the next row to finish accumulating, and follows its
 groups from there to the interface.
 
-The induction step of the MAC array half at k = 1 is still undecided at
-``FORMAL_LIMIT``, with bitwuzla, yices or PDR, and it stays a listed failure. The per-row facts of the
-hold and skid rows alone do not close in 300 s, while the same facts on the read stages
-close in 52 s. Until the proof closes, ``row_count_mac_bmc`` checks the property's own
-assertions from reset to depth 15, which takes in the first step reported OK (step 13
-in the cover trace) and a row leaving while a killed step drains (step 10). With a
-group issued twice planted in a copy of the RTL, the induction fails in 45 s and the
-bounded check fails at step 11.
+A single induction over the whole MAC array harness did not finish within
+``FORMAL_LIMIT`` with bitwuzla, yices or PDR, so we split it by the assertions it
+checks. Task ``row_count_mac`` asserts the property of ``row_count_rows.sv``. The
+harness invariants fall into eight parts, and each task ``row_count_mac_<part>``
+asserts one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - invariants
+   * - ``queue``
+     - The queue entries hold distinct busy tags of steps that passed the layer rules,
+       and a step is open at the interface until it is killed or its final group is taken.
+   * - ``slots``
+     - Every item inside belongs to a queued step and is a group or row that step can have,
+       with its group count.
+   * - ``final``
+     - A step's final row, or the last group of it, is the newest item of its step.
+   * - ``runs``
+     - Groups reach the accumulators one row at a time, and the last group taken is the
+       newest one inside.
+   * - ``row_chain``
+     - A live step's finished rows follow its row sequence from the next row to leave.
+   * - ``group_chain``
+     - A live step's groups follow its row sequence from the next row to finish
+       accumulating up to its place at the interface.
+   * - ``stages``
+     - Each read stage continues the next older group in flight or the run accumulating.
+   * - ``pipe``
+     - The row credits count the rows past their last read, and the skid rows match
+       their shifted copy.
+
+Every task assumes the parts it does not assert only as they stood one cycle earlier,
+through a register in the harness. This is sound by induction over time. If some part
+first failed in cycle t, every other part held up to cycle t - 1, so the trace up to t
+meets the assumptions of that part's own task, and that task rules the failure out.
+Together the nine tasks check the induction step of all the invariants at k = 1, one
+part at a time, and the invariant tasks do not use the property. The MAC array half is
+therefore proved only when all nine pass. Beyond these parts the tasks assume the group
+rules, which ``row_count_wdec`` proves the decoder keeps, and the scheduler's command
+rules of ``row_count_env.sv``, as the decoder half does. Every task uses bitwuzla,
+because yices did not close the row chain or the slot facts in the time bitwuzla
+needs. The cover task ``row_count_mac_cover`` runs under the assumptions of task
+``row_count_mac``, and still reaches the first step reported OK (step 13) and a row
+leaving while a killed step drains (step 10). With a group issued twice planted in a
+copy of the RTL (the skid register left valid after the issue stage takes it from
+there), the induction step of ``row_count_mac_runs`` fails.
 
 The scheduler proofs need invariants that tie the tag table, the frames done and the
 slot states to the checker's bookkeeping, and that bound every finish tag against the
@@ -541,43 +580,64 @@ shared machine.
      - time (s)
    * - ``sched_board_prove``
      - proved, k = 12
-     - 23
+     - 12
    * - ``sched_board_cover``
      - all three covers reached
-     - 186
+     - 117
    * - ``sched_wait_prove``
      - proved, k = 14
-     - 52
+     - 37
    * - ``sched_wait_cover``
      - all covers reached
-     - 91
+     - 64
    * - ``dma_window_prove``
      - proved, k = 4
-     - 334
+     - 223
    * - ``dma_window_cover``
-     - both covers reached (steps 6 and 7)
-     - 19
+     - both covers reached (steps 6 and 8)
+     - 11
    * - ``row_count_wdec``
      - proved, k = 1
-     - 96
+     - 43
    * - ``row_count_wdec_cover``
      - both covers reached (steps 9 and 16)
-     - 145
+     - 77
    * - ``row_count_mac``
-     - undecided at the listed limit of 300 s (1,200 s in ``make formal``)
-     - 300
-   * - ``row_count_mac_bmc``
-     - bounded, depth 15, no failure
-     - 204
+     - proved, k = 1
+     - 12
+   * - ``row_count_mac_queue``
+     - proved, k = 1
+     - 14
+   * - ``row_count_mac_slots``
+     - proved, k = 1
+     - 215
+   * - ``row_count_mac_final``
+     - proved, k = 1
+     - 14
+   * - ``row_count_mac_runs``
+     - proved, k = 1
+     - 11
+   * - ``row_count_mac_row_chain``
+     - proved, k = 1
+     - 236
+   * - ``row_count_mac_group_chain``
+     - proved, k = 1
+     - 150
+   * - ``row_count_mac_stages``
+     - proved, k = 1
+     - 11
+   * - ``row_count_mac_pipe``
+     - proved, k = 1
+     - 12
    * - ``row_count_mac_cover``
      - both covers reached (steps 10 and 13)
-     - 20
+     - 36
    * - ``host_windows_prove``
      - proved, k = 4
-     - 75
+     - 46
    * - ``host_windows_cover``
      - all four covers reached (step 5)
-     - 34
+     - 16
 
 Coverage
 ========
