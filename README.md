@@ -141,8 +141,8 @@ A miss is marked as one in the result.
 | lint of the full and pnr builds | clean, with 8 waivers, each with its reason | Verilator -Wall and slang on each shipped build, every waiver with a reason (Requirements, Verification and sign-off) | `make lint` |
 | elaboration of the full and pnr builds, flat and with the hierarchy kept | no latch, loop, undriven or multiply driven net | no unintended latch, combinational loop, undriven or multiply driven net (Requirements, Verification and sign-off) | `make elab` |
 | CI time | 3,044 s (51 minutes): `.ci/run` passed on a fresh clone with an empty HOME and an empty compiler cache, under `taskset -c 2,3`, while other work used the other cores. Lint and elaboration took 2 minutes, the coverage run 1,709 s with the proofs beside it (5 proved, 6 covers, 1 bounded check, the listed `row_count_mac` time-out), and the mutation table 1,281 s. The machine already had ccache and the Python packages, so `.ci/run` installed nothing | at most 90 minutes on two cores, and the requirements aim at about half an hour, with coverage, formal and mutants added to lint, test and elab (Requirements, Verification and sign-off) | `env -i HOME=<empty folder> PATH="$PATH" taskset -c 2,3 .ci/run` |
-| mutation testing, the whole table of 67 one-line faults | 67 of 67 passed. 61 were killed, 4 proved equivalent (m08, m33, m60, m72) and 2 waived as equivalent (m42, m68), in 1,281 s on two cores within the timed `make ci` above | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
-| proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames) | wavefront order proved (k = 12), wait bound for a candidate without debt proved (k = 14), bursts inside their tenant's windows proved (k = 4), window registers following the register map proved (k = 4). K nonzeros per row is proved for the decoder half (k = 1) and missed for the MAC array half, undecided at 1,200 s, with a bounded check of it holding to depth 15 | every row consumes exactly K nonzeros, no beat leaves its tenant's windows, scheduler wait is bounded, no step starts before its wavefront predecessors, proved at small sizes (Requirements, Verification) | `make formal` |
+| mutation testing, the whole table of 67 one-line faults | 67 of 67 passed in 1,281 s on two cores within the timed `make ci` above. 61 are killed, 5 proved equivalent (m08, m33, m42, m60, m72) and 1 waived as equivalent (m68). m42 was proved after that run, by identical flat netlists, in `make mutants MUTANTS="m42 m68"` | every survivor gets a new test or is proved equivalent by eqy or mcy, at most two waived, each with a reason (Requirements, Verification and sign-off) | `make mutants` |
+| proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames) | wavefront order proved (k = 12), wait bound for a candidate without debt proved (k = 14), bursts inside their tenant's windows proved (k = 4), window registers following the register map proved (k = 4). K nonzeros per row is proved for the decoder half (k = 1) and for the MAC array half (k = 1, in nine tasks that each assume the others' invariants one cycle late) | every row consumes exactly K nonzeros, no beat leaves its tenant's windows, scheduler wait is bounded, no step starts before its wavefront predecessors, proved at small sizes (Requirements, Verification) | `make formal` |
 | line and branch coverage per unit, `make test` suite merged | every unit at 100% of lines and at least 95.5% of branches (sched lowest), 128 of 128 bins hit, 3 unreachable `default` arms excluded, each with its reason | 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points (Requirements, Verification and sign-off) | `make coverage` |
 | gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial values, one two-layer job on the gate bench's own register script | passed, with every control output known at every edge after reset and the memory image and completion record equal to the compressor's model, 1,577 cycles in 891 s, earlier RTL | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (Requirements, Verification and sign-off) | `make gate` |
 | full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets excluded | WNS +822.9 ps, TNS 0, worst path 1,654 ps from the scheduler's step tag to its completion record, earlier RTL of six units | the full size synthesized and timed at one clock near 400 MHz, failing paths fixed in the RTL (Requirements, Verification and sign-off) | `make synth` |
@@ -158,12 +158,10 @@ and one reason each. Beyond that list:
 - The port reference is one flop of the unit, picked by name, so the skew between it and the other flops shows in the port slack (about 120 ps at the weight decoder's beat registers after CTS, repaired by its hold buffers).
 - How the parent act meets its lanes' ports, with its clock tree balanced to the lane's own insertion delay, has not been seen in a layout.
 - The write port's `req_ready` follows `flush_start` within the cycle, and no layout of the DMA unit has timed that path yet.
-- The MAC array half of the row-count proof stays undecided at `FORMAL_LIMIT`, so only its bounded check to depth 15 holds.
 - The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
 - Use case 3's wait bound on the other tenants holds only in the start-time fair queueing form, in which a wait can see two shorter steps of one other tenant.
 - The DMA window proof takes the window registers as free inputs, and the host window proof at two tenants folds tenants 2 and up onto 0 and 1.
-- Mutant m68 is waived on its reason: it reaches an output only after a weight group that breaks the group protocol, which is argued from the `dprove` trace but not proved.
-- Mutant m42 is waived on its reason, because the eqy proof of `bnp_job_fetch` was not run to its end.
+- Mutant m68 is waived on its reason: it reaches an output only after a weight group that breaks the group protocol, which is argued from the `dprove` trace. A from-reset proof under the array's input rules (`dv/mutants/equiv --protocol m68`) stays open at its 900 s limit at the pnr size, and no full-size proof was tried.
 - The committed proof of m33 needs more than 13 GB at full size, so CI proves proved survivors at the pnr size only.
 - `make ci` takes about 51 minutes on two cores, within the 90 minutes allowed there but not the half hour the requirements aim at.
 - The top-level bench keeps its own classes apart from the design's so that they compile at `-O0`, which costs run time: `accuracy` ran in 98 s against 82 s on a bench built the old way.
