@@ -12,6 +12,39 @@ Neither runs in CI, and the flow itself is not part of the repository.
 A figure below names the make target that measured it and says when it is not from the
 current RTL.
 
+Status
+======
+
+The requirements set two targets for the implementation, and the table gives them
+against the last runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 28 16
+
+   * - figure
+     - result
+     - target
+     - measured by
+   * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
+       excluded
+     - WNS +822.9 ps, TNS 0, worst path 1,654 ps from the scheduler's step tag to its
+       completion record, earlier RTL of six units
+     - the full size synthesized and timed at one clock near 400 MHz, failing paths
+       fixed in the RTL (Requirements, Verification and sign-off)
+     - ``make synth``
+   * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
+       the clock at the unit's own flops
+     - 6 of 11 units routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched), with a worst setup WNS of +319.1 ps (sched, WC), a
+       worst hold WNS of +9.8 ps (contain, BC), and no router DRC violation or unrouted
+       net. job_fetch, wdec, cell, act, dma and the blocks act_lane, dma_wfeed and
+       dma_wrport are not laid out under this model.
+     - every unit routed, no router DRC violation, no negative setup or hold slack at
+       the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
+       on all ports (Requirements, Verification and sign-off)
+     - ``make pnr``
+
 Synthesis
 =========
 
@@ -30,9 +63,8 @@ placement. No wire load is applied before placement, so the slack is optimistic 
 wires.
 
 The last run mapped the full-size build in 81 minutes on four cores, and the flow found
-no latch, loop, unmapped cell or net with two drivers. Every path met setup, with a WNS
-of +822.9 ps (TNS 0) and the worst path at 1,654 ps, from the scheduler's step tag to its
-completion record. That run predates later changes to the scheduler (its layer choice
+no latch, loop, unmapped cell or net with two drivers. Every path met setup, and its
+timing is given in Status. That run predates later changes to the scheduler (its layer choice
 as a generic tree, the weight check at dispatch and the finish-tag rule) and to the job
 fetcher, weight decoder, activation, cell and DMA units, so the figures of those six
 units are of earlier RTL. ``make synth`` has not been run on the current RTL.

@@ -169,10 +169,26 @@ ran in 98 s on the new pnr bench against 82 s on one built the old way. The sche
 scheduler's dependency board into one C++ function that gcc takes over ten minutes to
 optimize.
 
-In CI the suite runs only once, in the coverage build, where every test passes or fails
-as in ``make test`` and the coverage report follows. Note that a test whose result
-depended on Verilator's evaluation order could then pass in CI and fail in
-``make test``, or the reverse.
+Lint, elaboration and CI
+========================
+
+``rtl/full.f`` and ``rtl/pnr.f`` are the file lists of the full build (16 x 64) and the
+pnr build (4 x 8). ``make lint`` runs Verilator ``-Wall`` and slang on both, with the
+waivers of ``rtl/lint_waivers.vlt``, each with its reason. ``make elab`` elaborates both
+builds in Yosys, flat and with the hierarchy kept, and fails on a latch, a loop, or an
+undriven or multiply driven net. It runs one Yosys per build, so lint and the two
+elaborations share the cores.
+
+``make ci`` runs ``make lint`` and ``make elab`` side by side, then ``make formal-ci`` one
+proof at a time beside ``make coverage`` (niced, one test per core), then ``make
+mutants`` with the proofs at the pnr size, and fails if any of them fails. CI has to
+finish within 90 minutes on a two-core machine, and is stopped at 120.
+
+``make coverage`` is the ``make test`` suite built once with coverage, so in CI the
+suite runs only once, in the instrumented build, where every test passes or fails as in
+``make test`` and the coverage report follows. Note that a test whose result depended
+on Verilator's evaluation order could then pass in CI and fail in ``make test``, or the
+reverse.
 
 Unit tests
 ==========
@@ -239,8 +255,8 @@ Top-level tests
 
 ``ref_step``, ``bandwidth``, ``multi_layer``, ``gru``, ``int4``, ``two_tenants`` and
 ``addr_carry_full`` run at full size in ``make test``. ``accuracy_full``, ``formats_full``
-and ``largest_matrix`` run at full size in ``make test-full``. The others run at the pnr
-size.
+and ``largest_matrix`` run at full size in ``make test-full``, and ``make formats-full``
+and ``make largest-matrix`` run the last two alone. The others run at the pnr size.
 
 .. list-table::
    :header-rows: 1
@@ -344,9 +360,11 @@ compressor predict.
 
 ``make test`` runs the fixed seeds 59, 143 and 166 in one simulation. The log names each
 seed (``case random_pnr_N``), and a failing seed is run alone with
-``make test-random_jobs SEED=N``. ``make regress`` runs many seeds, one simulation each,
-and closes with the count run and the failing seeds. The seeds 201 to 600 at the pnr size
-and 201 to 304 at full size ran in four runs of it::
+``make test-random_jobs SEED=N``, which also takes a quoted list of seeds. ``make
+regress`` runs ``REGRESS_SEEDS`` seeds at the pnr size (50) and ``REGRESS_FULL_SEEDS`` at
+full size (3) from seed ``REGRESS_FIRST`` (1), one simulation each and ``REGRESS_JOBS``
+(2) at a time, and closes with the count run and the failing seeds. The seeds 201 to
+600 at the pnr size and 201 to 304 at full size ran in four runs of it::
 
    make regress REGRESS_FIRST=201 REGRESS_SEEDS=50 REGRESS_FULL_SEEDS=0
    make regress REGRESS_FIRST=251 REGRESS_SEEDS=350 REGRESS_FULL_SEEDS=0
@@ -715,9 +733,7 @@ its users saturate away, one the saturation of the wait monitor's charge sum, an
 the accumulator saturation of the MAC array. Because of the last one, the data cannot
 tell whether the suite saturates an accumulator.
 
-The figures below are from the coverage run of the timed ``make ci`` on two cores, in
-which all 51 tests passed and all 128 bins were hit. It took 1,709 s with the proofs
-running beside it.
+The figures below are from the coverage run of the timed ``make ci`` in Results.
 
 .. list-table::
    :header-rows: 1
@@ -804,7 +820,8 @@ Each test first runs once on an unmutated copy, and a row whose test fails there
 skipped. The run fails on a survivor that is neither proved nor waived, on a row that
 does not build, on a skipped row, on a runner error and on more than two waived rows.
 It closes with the counts of rows run, killed, proved equivalent, waived, listed as
-known issues, survived, not built, other failures and skipped. ``make ci`` runs the
+known issues, survived, not built, other failures and skipped. ``make mutants`` runs
+``JOBS`` copies at a time, and ``MUTANTS="m36 m37"`` picks rows. ``make ci`` runs the
 whole table with the equivalence proofs at the pnr size only
 (``MUTANT_PROOF_SIZES=pnr``).
 
@@ -1079,3 +1096,284 @@ In the timed run of ``make ci`` on two cores, from a fresh clone with an empty c
 the whole table took 1,281 s. All 67 rows passed (61 killed, 4 proved equivalent and 2
 waived), with 2,658 of 4,490 compiles served from the cache. That run had m42 waived,
 and its proof at the pnr size now adds about 10 s.
+
+Results
+=======
+
+Every target below is quoted from the requirements with its section, and "none stated"
+marks a figure that they set no target for. A figure marked "earlier RTL" was measured
+before later changes to the RTL and has not been measured again. The others come from
+the last whole run of ``make ci`` on the current RTL, or from a run of the row's own
+target on it. A miss is marked as one in the result.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 28 16
+
+   * - figure
+     - result
+     - target
+     - measured by
+   * - reference projected-LSTM layer-step, full size, 64 streams, doorbell to
+       interrupt, 256-cycle latency, 30% random back-pressure
+     - 77,551 cycles, bit-exact
+     - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
+       random backpressure (Requirements, Use cases)
+     - ``make test-ref_step``
+   * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
+     - 75,062 cycles per step, 1,334 more than its 73,728 array cycles, so 512 live
+       streams (4,000 steps a second) take 300 M of the 400 M cycles, against 295 M
+       sized. The test checks each step's share against the 80,000-cycle limit of one
+       step, because the specification gives no figure for steps back to back.
+     - 512 live streams (8 batches x 5 layers x 100 frames/s) need 295 M of 400 M
+       cycles (Requirements, Sizing)
+     - ``make test-bandwidth``
+   * - memory traffic of a reference step and of 512 live streams
+     - 2,789,696 bytes per step on the bus (2,593,024 read, 196,672 written), equal to
+       the tenant's byte counters, against 2,789,376 by the token-bucket rule, so
+       11.16 GB/s at 4,000 steps a second, under the port's 25.6 GB/s, which the test
+       checks
+     - about 2.7 MB per batch layer-step, 10.7 GB/s of the port's 25.6 GB/s
+       (Requirements, Sizing)
+     - ``make test-ref_step``
+   * - reads and writes outstanding at 250 to 300 cycles of latency, DMA unit test, pnr
+       size
+     - 32 reads (16 of them weight reads) and 16 writes reached and never exceeded. A
+       full read port at 256-cycle latency is not measured, and one beat per cycle each
+       way is checked at 1 to 4 cycles.
+     - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
+       full at up to 256 cycles of latency (Requirements, Sizing)
+     - ``make test-dma_pnr``
+   * - GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle
+       latency, doorbell to interrupt against array cycles charged
+     - 15,455 for 6,144, 21,946 for 12,288, 34,417 for 24,576
+     - none stated
+     - ``make test-formats``
+   * - the same at full size (K = 32, 64, 128), 16 frames of 768 rows
+     - 84,881 for 49,152, 84,913 for 49,152, 115,681 for 98,304, earlier RTL
+     - none stated
+     - ``make test-full``
+   * - GRU layer of 144 rows of four groups into the activation unit, full size
+     - 601 cycles from the first array cycle to the last chunk, no array stall, earlier
+       RTL
+     - none stated (the test asks for the 576 array cycles plus the unit's depth of 25)
+     - ``make test-act_gru_rate``
+   * - dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of
+       512 rows with K = 256, one frame of 64 streams, full size
+     - bit-exact, 273,466 cycles doorbell to interrupt for 270,336 array cycles, earlier
+       RTL
+     - matrices up to 4,096 rows by 1,024 columns, dense allowed (Requirements,
+       Architecture), no cycle target
+     - ``make test-full``
+
+Tenants
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 28 16
+
+   * - figure
+     - result
+     - target
+     - measured by
+   * - fair shares of four backlogged tenants 8:4:2:2 on a reduced model (2,112-cycle
+       steps), every 200,000-cycle window of 1,000,000 cycles after 100,000 of warm-up
+     - worst error 1.1 points
+     - each tenant's share within 3 points of its weight over every 200,000-cycle window
+       after warm-up (Requirements, Use cases)
+     - ``make test-fairness``
+   * - wait of a newly arriving tenant beside four backlogged ones
+     - 2 steps of others
+     - within one quantum per other backlogged tenant, here 4 (Requirements, Use cases)
+     - ``make test-fairness``
+   * - a backlogged tenant against three rejoining tenants with short jobs, equal
+       weights
+     - 24.9% share
+     - none stated (the test asks for 25% less 3 points)
+     - ``make test-fairness``
+   * - two tenants 4:2 beside a rate-limited tenant
+     - 66.8% of their cycles to the heavier
+     - none stated (the test asks for 66.7% within 3 points)
+     - ``make test-bucket_limit``
+   * - isolation, one tenant with an out-of-window pointer, a wrong K count, SLVERR on
+       its weights, doorbells out of range and past the ring, and a reset in mid-job,
+       beside two others
+     - Only that tenant got error completions, and none after its reset. The two
+       others' jobs ended OK and bit-exact against the reference model, and their
+       outputs and completion records were bit-identical to a second run without the
+       faulting tenant.
+     - only that tenant gets error completions, and the others' outputs are
+       bit-identical to a run without it (Requirements, Use cases)
+     - ``make test-isolation``
+   * - waits of those two tenants, as steps of each other tenant in one wait
+     - Missed in the literal form. Tenant 6 (2,048-cycle steps) waited through up to 2
+       steps of tenant 11 and 2 of the faulting tenant, tenant 11 through at most 1 of
+       each, and 21 waits saw more than one step of one other tenant. The test checks
+       the start-time fair queueing bound (see Isolation).
+     - the others' waits keep the use-case-2 bound (Requirements, Use cases)
+     - ``make test-isolation``
+   * - tenants running at once
+     - 16, with 32 jobs of 2,112-cycle steps. The job of tenant 9 that reads weights in
+       tenant 4's window was the only error completion (status 2), the other 31 ended
+       OK and bit-exact, and every tenant's first step came after at most one step of
+       each other tenant (12 steps of others at most, counted from the read of its
+       layer descriptor).
+     - 16 tenants kept isolated (Requirements, first paragraph), a newcomer dispatched
+       after at most one step per other tenant with work (Besra-NPU interface, Limits)
+     - ``make test-sixteen_tenants``
+
+Accuracy and formats
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 28 16
+
+   * - figure
+     - result
+     - target
+     - measured by
+   * - activation functions, all 65,536 inputs of each, against NumPy
+     - worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh)
+     - within 2^-10 (9.8e-4) of NumPy over the full input range (Requirements, Use
+       cases)
+     - ``make test-act_table``
+   * - accuracy against onnxruntime, LSTM, projected-LSTM and FC stack, 100 frames of 8
+       streams in two jobs, pnr size
+     - 100.000% within 3 LSB, none beyond 8, worst 2.17 LSB (per layer 1.75, 1.72,
+       2.17)
+     - three layers over 100 steps against onnxruntime's LSTM and GRU operators with the
+       dequantized weights, 99.9% of outputs within 3 output LSBs and none beyond 8
+       (Requirements, Use cases)
+     - ``make accuracy``
+   * - accuracy, three GRU layers, likewise
+     - 100.000% within 3 LSB, none beyond 8, worst 2.11 LSB (per layer 1.31, 1.70,
+       2.11)
+     - as above
+     - ``make accuracy``
+   * - accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size
+     - 99.9999% within 3 LSB (2 of 2,048,000 beyond), none beyond 8, worst 3.19 LSB
+       (per layer 3.19, 1.82, 2.20), earlier RTL
+     - as above
+     - ``make test-full``
+   * - accuracy, three GRU layers, 100 frames of 64 streams, full size
+     - 100.000% within 3 LSB, none beyond 8, worst 2.71 LSB (per layer 1.89, 2.57,
+       2.71), earlier RTL
+     - as above
+     - ``make test-full``
+   * - directed format and shape cases, pnr size
+     - 16 of 16 cases bit-exact
+     - directed tests of INT4, GRU, fully-connected layers, dense matrices, one-stream
+       batches and one-frame jobs, each bit-exact (Requirements, Use cases)
+     - ``make test-formats``
+   * - the same cases at full size, less the 4,096-row FC layer
+     - 15 of 15 cases bit-exact, earlier RTL
+     - as above
+     - ``make test-full``
+
+Tests, proofs and CI
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 28 16
+
+   * - figure
+     - result
+     - target
+     - measured by
+   * - each reset alone in mid-traffic, and an access in the first cycle after it ends
+     - passed for ``rst_n`` alone and with ``axi_rst_n``, for ``axi_rst_n`` alone, and
+       for every reset in each phase of a step
+     - test each reset alone, in mid-traffic, and an access in the first cycle after
+       each reset ends (Requirements, paragraph on resets)
+     - ``make test-block_reset``, ``make test-memory_reset``, ``make
+       test-step_phases``
+   * - corner cases (a window ending on a burst's last byte, tenant reset with writes
+       outstanding, SLVERR in mid-row, state carried across doorbells, cell-state
+       saturation)
+     - passed
+     - each tested (Requirements, Verification)
+     - ``make test-corner``, ``make test-reset_writes``
+   * - ``make test`` suite, 22 unit and 29 top-level tests
+     - 51 passed, none failed, in the instrumented build that ``make ci`` runs
+     - self-checking tests that measure the stated targets (Requirements, Verification
+       and sign-off)
+     - ``make coverage``
+   * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size
+     - 53 passed, none failed, earlier RTL
+     - none stated
+     - ``make regress``
+   * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
+       170 of them with a faulty tenant (116 invalid descriptors, 123 weight row faults,
+       109 SLVERR jobs), 3,131 clean jobs
+     - 504 passed, none failed, 26.4 million cycles in all, the longest seed 234,544
+       cycles, earlier RTL
+     - none stated
+     - ``make regress`` in the four runs of Random test
+   * - the 13 unit tests at full size and the three long top-level tests
+     - 16 passed, none failed, in 68 minutes on two shared cores (23 of them for the
+       full-size bench build), earlier RTL. After later fixes to the activation unit's
+       chunk count on a kill and to the DMA unit's count at a memory-side reset, the
+       act, cell and dma unit tests passed again at full size on their own seeds and on
+       seeds 2, 8, 9, 11, 12, 17 and 19 of dma and 2, 3, 5, 8, 9, 11 and 13 of act and
+       cell.
+     - pass
+     - ``make test-full``
+   * - lint of the full and pnr builds
+     - clean, with 8 waivers, each with its reason
+     - Verilator -Wall and slang on each shipped build, every waiver with a reason
+       (Requirements, Verification and sign-off)
+     - ``make lint``
+   * - elaboration of the full and pnr builds, flat and with the hierarchy kept
+     - no latch, loop, undriven or multiply driven net
+     - no unintended latch, combinational loop, undriven or multiply driven net
+       (Requirements, Verification and sign-off)
+     - ``make elab``
+   * - line and branch coverage per unit, ``make test`` suite merged
+     - every unit at 100% of lines and at least 95.5% of branches (sched lowest), 128 of
+       128 bins hit, 3 unreachable ``default`` arms excluded, each with its reason
+     - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
+       plan's cover points (Requirements, Verification and sign-off)
+     - ``make coverage``
+   * - proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames)
+     - wavefront order proved (k = 12), wait bound for a candidate without debt proved
+       (k = 14), bursts inside their tenant's windows proved (k = 4), window registers
+       following the register map proved (k = 4). K nonzeros per row is proved for the
+       decoder half (k = 1) and for the MAC array half (k = 1, in nine tasks that each
+       assume the others' invariants one cycle late).
+     - every row consumes exactly K nonzeros, no beat leaves its tenant's windows,
+       scheduler wait is bounded, no step starts before its wavefront predecessors,
+       proved at small sizes (Requirements, Verification)
+     - ``make formal``
+   * - mutation testing, the whole table of 67 one-line faults
+     - 67 of 67 passed within the timed ``make ci`` below. 61 are killed, 5 proved
+       equivalent (m08, m33, m42, m60, m72) and 1 waived as equivalent (m68). m42 was
+       proved after that run (see Equivalent survivors).
+     - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
+       waived, each with a reason (Requirements, Verification and sign-off)
+     - ``make mutants``
+   * - gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial
+       values, one two-layer job on the gate bench's own register script
+     - passed, with every control output known at every edge after reset and the memory
+       image and completion record equal to the compressor's model, 1,577 cycles in
+       891 s, earlier RTL
+     - the synthesized netlist passes one top-level test and, started from X in Icarus,
+       leaves reset with every control output known (Requirements, Verification and
+       sign-off)
+     - ``make gate``
+   * - CI time
+     - 3,044 s (51 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
+       an empty compiler cache, on two cores while other work used the others. Lint and
+       elaboration took 2 minutes, the coverage run 1,709 s with the proofs beside it
+       (5 proved, 6 covers, 1 bounded check, the listed ``row_count_mac`` time-out), and
+       the mutation table 1,281 s. The machine already had ccache and the Python
+       packages, so ``.ci/run`` installed nothing.
+     - at most 90 minutes on two cores, and the requirements aim at about half an hour,
+       with coverage, formal and mutants added to lint, test and elab (Requirements,
+       Verification and sign-off)
+     - ``env -i HOME=<empty folder> PATH="$PATH" taskset -c 2,3 .ci/run``
