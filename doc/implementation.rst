@@ -35,11 +35,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - 6 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched), with a worst setup WNS of +319.1 ps (sched, WC), a
-       worst hold WNS of +9.8 ps (contain, BC), and no router DRC violation or unrouted
-       net. job_fetch, wdec, cell, act, dma and the blocks act_lane, dma_wfeed and
-       dma_wrport are not laid out under this model.
+     - 7 of 11 units routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched, job_fetch), with a worst setup WNS of +319.1 ps (sched,
+       WC), a worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
+       unrouted net. wdec missed hold at BC by 6.8 ps in its first attempt. cell, act,
+       dma and the blocks act_lane, dma_wfeed and dma_wrport are not routed under this
+       model, and dma_wrport failed global routing.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -166,10 +167,9 @@ two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit
 cycle and the 512-bit data paths and queues of seven clients. Those two units are laid
 out from blocks.
 
-Detailed routing of one unit took 13 to 44 minutes here with three threads and 4.5 to
-8.6 GB of memory for the six units routed so far (see Results). The routers of the job
-fetcher and the weight decoder passed 11.8 GB and 10.1 GB in their first iteration, so a
-unit of that size is run with nothing else large beside it.
+Detailed routing of the six smaller units took 13 to 44 minutes here with three threads
+and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder took
+13.5 GB and 14.8 GB, so a unit of that size is run with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------
@@ -216,6 +216,17 @@ Hold is repaired to 10 ps above zero (``HOLD_SLACK_MARGIN``), because the repair
 estimated wires and the routed ones can take a few picoseconds back. Sign-off checks
 hold against zero. The resizer's default cap on hold buffers (20% of the instances) is
 kept.
+
+Hold is repaired once more on the routed wires. The clock tree as routed reaches the RAM
+macros later than the estimate had it, and the first routings of the job fetcher and the
+weight decoder left RAM data pins 11.5 ps and 6.8 ps short at BC (in the weight decoder a
+flop feeding ``wd_in`` of a bias RAM, whose clock arrived 38.5 ps late against a library
+hold time of 50 ps). After detailed routing, ``syn/route_hold.tcl`` extracts the unit,
+reads the extracted parasitics and repairs hold to the same 10 ps margin. The detailed
+router cannot fit new buffers into finished wiring, so when the repair adds any, the
+signal wiring is removed and the unit is routed again, global and detailed, with the
+buffers placed. That about doubles the time of detailed routing for such a unit.
+``syn/report --pnr`` prints the hold slack that the step found and the buffers it added.
 
 Blocks of act and dma
 ---------------------
@@ -308,8 +319,9 @@ Results
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
 against the clock at the unit's own flops, on the current RTL. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
-adds after synthesis. The detailed router ran with three threads, but for state, which
-ran with one beside another unit.
+adds after synthesis, and for a unit routed twice also those added on the routed wires
+(see Constraints and the port timing model). The detailed router ran with three threads,
+but for state, which ran with one beside another unit, and job_fetch, which ran with six.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -379,33 +391,31 @@ ran with one beside another unit.
      -
      - 33 min, 8.6 GB
    * - job_fetch
-     - 23,696, 63
+     - 23,696, 63 and 462 after routing
      - 2,359
-     - not routed. After global routing, setup +1,039 / +1,400 ps and hold +47.8 /
-       +16.3 ps at WC / BC on estimated wires. The detailed router was stopped in its
-       first iteration at 11.8 GB, to keep memory free for other work, so the run is
-       not counted as an attempt.
-     -
-     -
-     -
+     - routed, every check met. The first attempt, before the hold repair on the routed
+       wires, was routed with hold 11.5 ps short at BC.
+     - +1,046.9 / +1,341.4
+     - +56.5 / +5.2
+     - 10,107, 36%
      - 4 of 64 x 256
-     -
+     - 54 min, 13.5 GB, routed twice
    * - wdec
      - 27,510, 372
      - 2,081
-     - not routed. After global routing, setup +275.6 / +1,056.9 ps and hold +10.9 /
-       +10.2 ps at WC / BC on estimated wires. The detailed router was stopped at
-       10.1 GB in its first iteration, to keep memory free for other work, so the run is
-       not counted as an attempt.
+     - first attempt routed with no router DRC violation and no unrouted net, but hold
+       6.8 ps short at BC (a flop into a bias RAM's data input). The second attempt,
+       with the hold repair on the routed wires, has not finished.
+     - +219.4 / +976.2
+     - +55.5 / -6.8
      -
      -
-     -
-     -
-     -
+     - 57 min, 14.8 GB
    * - cell
-     - about 34,500 (estimate)
+     - 34,767
      - 1,018
-     - not laid out
+     - not detailed-routed. After global routing, setup +699.7 ps at WC on estimated
+       wires, area 4,303 um2.
      -
      -
      -
@@ -421,9 +431,10 @@ ran with one beside another unit.
      -
      -
    * - act_lane
-     - about 24,200 (estimate)
+     - 24,739
      -
-     - block of act, not laid out
+     - block of act, not detailed-routed. After global routing, setup +274.3 ps at WC on
+       estimated wires, area 2,926 um2.
      -
      -
      -
@@ -439,9 +450,10 @@ ran with one beside another unit.
      -
      -
    * - dma_wfeed
-     - 19,113 (earlier run)
+     - 19,113
      -
-     - block of dma, not laid out under the present model
+     - block of dma, not detailed-routed. After global routing, setup +661.3 ps at WC on
+       estimated wires, area 2,805 um2.
      -
      -
      -
@@ -450,13 +462,17 @@ ran with one beside another unit.
    * - dma_wrport
      - 13,637 (earlier run)
      -
-     - block of dma, not laid out
+     - block of dma, not routed. Global routing failed on congestion over and between
+       its RAMs, whose obstructions leave no horizontal track below M5: at 35%
+       utilization with the pins kept off the die edges in front of the RAMs the
+       overflow was 19,399 (M2 10,314, M3 7,687, M4 845, M5 553), and at 25% it still
+       failed.
      -
      -
      -
      - 6 of 64 x 256
      -
 
-Six of the eleven units are routed with every check met, and ``make pnr`` has not
+Seven of the eleven units are routed with every check met, and ``make pnr`` has not
 passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
 RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.

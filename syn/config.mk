@@ -110,3 +110,9 @@ export PLACE_DENSITY = 0.60
 # four RAM data pins 1.2 ps short at BC after repair had met them. Sign-off still
 # checks hold against zero.
 export HOLD_SLACK_MARGIN = 10
+
+# After detailed routing the unit is extracted and hold repaired again to the same
+# margin, and if that adds buffers it is routed again (syn/route_hold.tcl). The flow
+# drops HOLD_SLACK_MARGIN before routing, so the margin is passed on by a name of ours.
+export BNP_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+export POST_DETAIL_ROUTE_TCL = $(BNP_ROOT)/syn/route_hold.tcl
