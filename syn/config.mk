@@ -104,6 +104,16 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.60
 
+# The write port's RAMs go in two columns at the die sides with their pins facing
+# the cells in the middle, because the macro placer left their pin edges in
+# congestion that global routing could not clear.
+ifeq ($(BNP_UNIT),dma_wrport)
+export MACRO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_pins.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export MACRO_ROWS_HALO_X ?= 8
+endif
+
 # Timing repair
 # Hold is repaired to 10 ps above zero, because the repair sees estimated wires and the
 # routed ones can take a few picoseconds back: the job fetcher's first routing left
