@@ -245,6 +245,21 @@ and connects them to those stripes. The flow's macro placer places a parent's bl
 with the same 2 um halo as the RAM macros, and the parent's die is sized at 35%
 utilization with the blocks counted at their full area.
 
+The write port's six RAMs are placed by hand (``syn/wrport_macros.tcl``), not by the
+macro placer. A fakeram has all its pins on one short edge, with a signal on nearly
+every M4 track, and inside a block only M5 passes over it. As the macro placer arranged
+them, they left congestion over and between them that global routing could not clear. We
+stack the RAMs in two columns of three against the left and right sides of the core,
+with the pin edges facing the cells in the middle. The left column holds tile 0 of both
+banks (data bits 0 to 255) and the right column tile 1 (bits 256 to 511), so the write
+data and the read mux of a bit stay on one side. The two tiles of the strobes, which use
+64 of their 256 bits, go at the top of the columns, one per side. The rows stop 8 um
+short of a RAM (``MACRO_ROWS_HALO_X``), which leaves a strip clear of cells in front of
+its pins where their wires can spread onto M3 and M5. The block's 1,312 pins are on the
+top and bottom edges between the columns, one track apart (``syn/wrport_pins.tcl``). The
+core must be at least three RAMs high, so the die of this block is sized at 60%
+utilization with an aspect ratio (height to width) of 1.3.
+
 ``syn/report --pnr`` counts only a parent's own cells, each block instance as one, so
 the cells of a whole unit are the parent's count plus each block's count once per
 instance. It lists the blocks among the macros placed, and fails when the blocks placed

@@ -109,9 +109,14 @@ export PLACE_DENSITY = 0.60
 # congestion that global routing could not clear.
 ifeq ($(BNP_UNIT),dma_wrport)
 export MACRO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_macros.tcl
+# Pins only between the RAM columns, one track apart for the 1,312 of them to fit.
 export PRE_IO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_pins.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export MACRO_ROWS_HALO_X ?= 8
+# Rows stop 8 um from a RAM so that its pin wires spread out clear of cells.
+export MACRO_ROWS_HALO_X = 8
+# A core at least three RAMs high, and no wider than the cells need.
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 1.3
 endif
 
 # Timing repair

@@ -1,10 +1,4 @@
 # Write buffer RAMs of the DMA write port, placed by hand
-# Each fakeram has every pin on one short edge, a signal on nearly every M4 track,
-# and leaves only M5 free above it. We stack the RAMs in two columns at the left and
-# right of the core with their pin edges facing the middle, where the cells are. Tile
-# k of both banks share a column, so the write data fan-out and the read mux of a bit
-# stay on one side. The rows stop MACRO_ROWS_HALO_X short of a RAM, which leaves a
-# channel free of cells in front of its pins to spread their wires onto M3 and M5.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -15,7 +9,10 @@ set site_width [$site getWidth]
 # its edges meet the rows, and on the site grid in x.
 set y_step [expr {round(2.16 * $micron)}]
 
-# left column faces right, right column faces left
+# Every pin of a RAM is on one short edge, a signal on nearly every M4 track, and
+# only M5 passes over it. So we stack the RAMs in two columns at the core sides with
+# the pin edges facing the cells in the middle. Tile k of both banks shares a column,
+# which keeps the write data and the read mux of a bit on one side.
 set columns {
   {MY {{0 0} {1 0} {0 2}}}
   {R0 {{0 1} {1 1} {1 2}}}

@@ -1,5 +1,4 @@
 # Pins of the DMA write port on the top and bottom edges between its RAM columns
-# A pin beside or over a RAM column could only reach the cells around its far side.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
@@ -17,6 +16,8 @@ foreach inst [$block getInsts] {
     set right [expr {min($right, [$box xMin] - $reach)}]
   }
 }
+
+# A pin beside or over a RAM column would have to go around it to the cells.
 set excludes [list -exclude left:* -exclude right:*]
 foreach edge {top bottom} {
   lappend excludes -exclude [format "%s:%.3f-%.3f" $edge \
