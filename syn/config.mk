@@ -104,6 +104,21 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.60
 
+# The write port's RAMs go in two columns at the die sides with their pins facing
+# the cells in the middle, because the macro placer left their pin edges in
+# congestion that global routing could not clear.
+ifeq ($(BNP_UNIT),dma_wrport)
+export MACRO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_macros.tcl
+# Pins only between the RAM columns, one track apart for the 1,312 of them to fit.
+export PRE_IO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wrport_pins.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Rows stop 8 um from a RAM so that its pin wires spread out clear of cells.
+export MACRO_ROWS_HALO_X = 8
+# A core at least three RAMs high, and no wider than the cells need.
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 1.3
+endif
+
 # Timing repair
 # Hold is repaired to 10 ps above zero, because the repair sees estimated wires and the
 # routed ones can take a few picoseconds back: the job fetcher's first routing left
