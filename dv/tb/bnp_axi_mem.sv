@@ -94,6 +94,8 @@ module bnp_axi_mem (
   addr_t hold_last = 0;
   // ARREADY stays low while ar_closed is set, so read requests gather in the master
   bit ar_closed = 0;
+  // Latencies, back-pressure and the order of ready IDs come from this stream alone
+  bnp_random stream = new(64'h6D65_6D00_0000_0001);
 
   // Observations
   longint cycle = 0;
@@ -172,17 +174,17 @@ module bnp_axi_mem (
   endfunction
 
   function automatic longint latency();
-    return longint'($urandom_range(latency_max, latency_min));
+    return longint'(stream.range(latency_max, latency_min));
   endfunction
 
   // Write responses follow the read latency unless their own range is set
   function automatic longint write_latency();
     if (write_latency_min < 0 || write_latency_max < write_latency_min) return latency();
-    return longint'($urandom_range(write_latency_max, write_latency_min));
+    return longint'(stream.range(write_latency_max, write_latency_min));
   endfunction
 
   function automatic bit stall();
-    return backpressure_pct > 0 && $urandom_range(99) < backpressure_pct;
+    return backpressure_pct > 0 && stream.range(99) < backpressure_pct;
   endfunction
 
   // Burst rules common to both address channels
@@ -346,7 +348,7 @@ module bnp_axi_mem (
       if (read_queue[index].size() != 0 && read_queue[index][0].ready_cycle <= cycle) candidates.push_back(index);
     end
     if (candidates.size() == 0) return;
-    id = candidates[$urandom_range(candidates.size() - 1)];
+    id = candidates[stream.range(candidates.size() - 1)];
     if (read_id_last >= 0 && id != read_id_last && read_queue[read_id_last].size() != 0 &&
         read_queue[read_id_last][0].beat != 0) begin
       interleaved_beats++;
@@ -380,7 +382,7 @@ module bnp_axi_mem (
       end
     end
     if (candidates.size() == 0) return;
-    id = candidates[$urandom_range(candidates.size() - 1)];
+    id = candidates[stream.range(candidates.size() - 1)];
     begin
       write_burst_t burst = response_queue[id][0];
       if (burst.resp == OKAY) begin

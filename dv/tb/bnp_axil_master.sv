@@ -46,6 +46,9 @@ module bnp_axil_master (
   bit read_open = 0;
   bit reset_seen = 0;
   logic previous_rst_n = 0;
+  // Skews and back-pressure come from this stream, drawn once the access holds the port, so
+  // they follow the order of the accesses and not the order the callers were woken in
+  bnp_random stream = new(64'h6C69_7465_0000_0001);
 
   initial begin
     awvalid = 0;
@@ -102,7 +105,7 @@ module bnp_axil_master (
   endfunction
 
   function automatic int pick(int limit);
-    return limit > 0 ? int'($urandom_range(limit)) : 0;
+    return limit > 0 ? int'(stream.range(limit)) : 0;
   endfunction
 
   // Signals change on the falling edge, so the slave samples them cleanly on the rising edge.
@@ -115,14 +118,17 @@ module bnp_axil_master (
 
   task automatic write(input logic [16:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strobe = 4'hF, input bit immediate = 0, input logic [1:0] want = OKAY);
-    int aw_delay = immediate ? 0 : pick(skew_max);
-    int w_delay = immediate ? 0 : pick(skew_max);
-    int b_delay = immediate ? 0 : pick(backpressure_max);
+    int aw_delay;
+    int w_delay;
+    int b_delay;
     bit aw_done = 0;
     bit w_done = 0;
     int waited = 0;
     wait (!busy);
     busy = 1;
+    aw_delay = immediate ? 0 : pick(skew_max);
+    w_delay = immediate ? 0 : pick(skew_max);
+    b_delay = immediate ? 0 : pick(backpressure_max);
     write_open = 1;
     sync(immediate);
     while (!(aw_done && w_done)) begin
@@ -170,11 +176,13 @@ module bnp_axil_master (
 
   task automatic read(input logic [16:0] addr, output logic [31:0] data, output logic [1:0] resp,
                       input bit immediate = 0);
-    int ar_delay = immediate ? 0 : pick(skew_max);
-    int r_delay = immediate ? 0 : pick(backpressure_max);
+    int ar_delay;
+    int r_delay;
     int waited = 0;
     wait (!busy);
     busy = 1;
+    ar_delay = immediate ? 0 : pick(skew_max);
+    r_delay = immediate ? 0 : pick(backpressure_max);
     read_open = 1;
     sync(immediate);
     repeat (ar_delay) @(negedge clk);

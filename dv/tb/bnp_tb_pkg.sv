@@ -21,6 +21,46 @@ package bnp_tb_pkg;
     return regs("TENANT_PAGE", tenant) + regs(name);
   endfunction
 
+  // Stimulus stream of one bus model. Each model draws only from its own stream, because the
+  // simulator runs plain always blocks on one generator shared with every process that has
+  // no process handle, and the order of their draws within a time step changes with the set
+  // of test bodies compiled into the bench. The state lives in an object because a module
+  // variable passed as an inout argument was made local to its always block and lost between
+  // clock edges.
+  class bnp_random;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function automatic longint unsigned next();
+      longint unsigned mixed;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    // Either bound may be the larger one, as with $urandom_range
+    function automatic int unsigned range(int unsigned high, int unsigned low = 0);
+      longint unsigned first = longint'(high < low ? high : low);
+      longint unsigned span = longint'(high < low ? low : high) - first + 1;
+      return int'(first + next() % span);
+    endfunction
+  endclass
+
+  // FNV-1a over a test name, its seed and the name of a stream
+  function automatic longint unsigned stream_seed(string test, int seed, string stream);
+    string text = $sformatf("%s/%0d/%s", test, seed, stream);
+    longint unsigned hash = 64'hCBF2_9CE4_8422_2325;
+    for (int index = 0; index < text.len(); index++) begin
+      hash = (hash ^ longint'(text[index])) * 64'h0000_0100_0000_01B3;
+    end
+    return hash;
+  endfunction
+
   class bnp_mem_image;
     line_t lines[addr_t];
 

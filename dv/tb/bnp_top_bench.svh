@@ -537,10 +537,29 @@ task automatic reset_block(int cycles = 8);
   end
 endtask
 
-task automatic settings_from_plusargs();
+// Seed of one stimulus stream, from the test's name and +seed alone, so that a test runs
+// the same in a bench built with its body only and in one built with every body
+function automatic longint unsigned seed_of(string stream);
+  string test = "";
   int seed = 1;
+  void'($value$plusargs("test=%s", test));
   void'($value$plusargs("seed=%d", seed));
-  void'($urandom(seed));
+  return stream_seed(test, seed, stream);
+endfunction
+
+// The bus models draw first at a clock edge, so seeding them at time 0 covers the bodies that
+// read no settings too. The simulator seeds each new process from the shared generator, so
+// its state depends on the build, and so would a plain always block that called $urandom.
+initial begin
+  mem.stream.state = seed_of("mem");
+  lite.stream.state = seed_of("lite");
+  void'($urandom(int'(seed_of("shared"))));
+end
+
+// The body's own generator, which seeds every process it forks. Reseeding with $urandom(seed)
+// would not reach it, because the simulator applies that seed to the shared generator only.
+task automatic settings_from_plusargs();
+  process::self().srandom(int'(seed_of("body")));
   void'($value$plusargs("watchdog=%d", watchdog_limit));
 endtask
 
