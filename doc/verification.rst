@@ -81,6 +81,17 @@ BREADY are low, and from the second cycle after release RREADY and BREADY are hi
 one 16-byte record. A zero strobe is let through because the bus stage may finish a
 cut burst that way after a block reset.
 
+Four more checks run in every test. Every read and write burst must lie wholly inside a
+window that allows its direction. The bench learns the windows from the register writes
+it sees and keeps every setting a window has had since the last block reset, because a
+burst checked before a window was narrowed may still go out. The bus carries no tenant,
+so a burst inside another tenant's window passes this check and shows only in the image
+compare and the records. Read IDs must be 0 to 4 and write IDs 5 or 6. A tenant's
+``irq`` must stay low while its ``INT_ENABLE`` is zero, and a ``STATUS`` read that
+returns IDLE must have seen the master quiet for at least one cycle during the read.
+At the end each test prints how many bursts, window settings, masked cycles and IDLE
+reads these checks saw.
+
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice.
 
@@ -294,6 +305,16 @@ size.
      - operands, state, outputs, weights and rings across 16 MB boundaries and 4 KB pages
    * - ``client_stalls``
      - descriptor, bias, state-write and completion requests held off by the DMA unit
+   * - ``decerr``
+     - DECERR on two weight beats, a descriptor read, a state write and a completion
+       record write. Each job ends with status 3, a record write with DECERR still moves
+       ``CRING_PROD``, sets ``CPL_WRITE`` and leaves memory untouched, and the other
+       tenant stays bit-exact.
+   * - ``ring_off``
+     - ``DRING_SIZE`` of 1 and then 0. A doorbell is dropped with ``DB_RANGE``, the error
+       count and the interrupt, nothing of the tenant is read for 3,000 cycles, and
+       ``STATUS.IDLE`` clears after a valid doorbell and returns when its six jobs end
+       bit-exact.
 
 Directed formats
 ----------------
@@ -473,9 +494,8 @@ which ``make formal-ci`` cuts to 300 s.
      - Under exactly those group rules, assumed, every row the MAC array accumulates
        holds K / LANES groups of one row, and a step's rows leave the array once each,
        in order, all before its OK.
-     - k-induction, smtbmc with bitwuzla, and the bounded check ``row_count_mac_bmc``
-       with abc bmc3
-     - not closed, bounded check holds to depth 15
+     - k-induction, smtbmc with bitwuzla, in nine tasks
+     - proved, k = 1
    * - ``host_windows``
      - The windows the DMA unit reads always equal a model of the register map built
        from the AXI4-Lite writes the slave accepted, merged under WSTRB and taking effect
@@ -487,22 +507,62 @@ which ``make formal-ci`` cuts to 300 s.
 
 The row-count proof is cut in two at the weight group interface. The decoder half
 asserts the interface rules of ``row_count_groups.sv``, and the MAC array half assumes
-the same module, so together they give the end-to-end property once both close. In the
-MAC array half the sums, biases, weights and operand offsets are cut points with free
-values, and the skid rows' metadata is mapped to flops, so the cone holds only the
-valid, row end, tag and count logic. Its harness reads the skid rows in order from a
+the same module, so together they give the end-to-end property. In the MAC array half
+the sums, biases, weights and operand offsets are cut points with free values, and the
+skid rows' metadata is mapped to flops, so the cone holds only the valid, row end, tag
+and count logic. Its harness reads the skid rows in order from a
 shifted copy that is checked against the skid RAM, follows each step's finished rows
 from the next row to leave up to the next row to finish accumulating, and follows its
 groups from there to the interface.
 
-The induction step of the MAC array half at k = 1 is still undecided at
-``FORMAL_LIMIT``, with bitwuzla, yices or PDR, and it stays a listed failure. The per-row facts of the
-hold and skid rows alone do not close in 300 s, while the same facts on the read stages
-close in 52 s. Until the proof closes, ``row_count_mac_bmc`` checks the property's own
-assertions from reset to depth 15, which takes in the first step reported OK (step 13
-in the cover trace) and a row leaving while a killed step drains (step 10). With a
-group issued twice planted in a copy of the RTL, the induction fails in 45 s and the
-bounded check fails at step 11.
+A single induction over the whole MAC array harness did not finish within
+``FORMAL_LIMIT`` with bitwuzla, yices or PDR, so we split it by the assertions it
+checks. Task ``row_count_mac`` asserts the property of ``row_count_rows.sv``. The
+harness invariants fall into eight parts, and each task ``row_count_mac_<part>``
+asserts one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - invariants
+   * - ``queue``
+     - The queue entries hold distinct busy tags of steps that passed the layer rules,
+       and a step is open at the interface until it is killed or its final group is taken.
+   * - ``slots``
+     - Every item inside belongs to a queued step and is a group or row that step can have,
+       with its group count.
+   * - ``final``
+     - A step's final row, or the last group of it, is the newest item of its step.
+   * - ``runs``
+     - Groups reach the accumulators one row at a time, and the last group taken is the
+       newest one inside.
+   * - ``row_chain``
+     - A live step's finished rows follow its row sequence from the next row to leave.
+   * - ``group_chain``
+     - A live step's groups follow its row sequence from the next row to finish
+       accumulating up to its place at the interface.
+   * - ``stages``
+     - Each read stage continues the next older group in flight or the run accumulating.
+   * - ``pipe``
+     - The row credits count the rows past their last read, and the skid rows match
+       their shifted copy.
+
+Every task assumes the parts it does not assert only as they stood one cycle earlier,
+through a register in the harness. This is sound by induction over time. If some part
+first failed in cycle t, every other part held up to cycle t - 1, so the trace up to t
+meets the assumptions of that part's own task, and that task rules the failure out.
+Together the nine tasks check the induction step of all the invariants at k = 1, one
+part at a time, and the invariant tasks do not use the property. The MAC array half is
+therefore proved only when all nine pass. Beyond these parts the tasks assume the group
+rules, which ``row_count_wdec`` proves the decoder keeps, and the scheduler's command
+rules of ``row_count_env.sv``, as the decoder half does. Every task uses bitwuzla,
+because yices did not close the row chain or the slot facts in the time bitwuzla
+needs. The cover task ``row_count_mac_cover`` runs under the assumptions of task
+``row_count_mac``, and still reaches the first step reported OK (step 13) and a row
+leaving while a killed step drains (step 10). With a group issued twice planted in a
+copy of the RTL (the skid register left valid after the issue stage takes it from
+there), the induction step of ``row_count_mac_runs`` fails.
 
 The scheduler proofs need invariants that tie the tag table, the frames done and the
 slot states to the checker's bookkeeping, and that bound every finish tag against the
@@ -541,43 +601,64 @@ shared machine.
      - time (s)
    * - ``sched_board_prove``
      - proved, k = 12
-     - 23
+     - 12
    * - ``sched_board_cover``
      - all three covers reached
-     - 186
+     - 117
    * - ``sched_wait_prove``
      - proved, k = 14
-     - 52
+     - 37
    * - ``sched_wait_cover``
      - all covers reached
-     - 91
+     - 64
    * - ``dma_window_prove``
      - proved, k = 4
-     - 334
+     - 223
    * - ``dma_window_cover``
-     - both covers reached (steps 6 and 7)
-     - 19
+     - both covers reached (steps 6 and 8)
+     - 11
    * - ``row_count_wdec``
      - proved, k = 1
-     - 96
+     - 43
    * - ``row_count_wdec_cover``
      - both covers reached (steps 9 and 16)
-     - 145
+     - 77
    * - ``row_count_mac``
-     - undecided at the listed limit of 300 s (1,200 s in ``make formal``)
-     - 300
-   * - ``row_count_mac_bmc``
-     - bounded, depth 15, no failure
-     - 204
+     - proved, k = 1
+     - 12
+   * - ``row_count_mac_queue``
+     - proved, k = 1
+     - 14
+   * - ``row_count_mac_slots``
+     - proved, k = 1
+     - 215
+   * - ``row_count_mac_final``
+     - proved, k = 1
+     - 14
+   * - ``row_count_mac_runs``
+     - proved, k = 1
+     - 11
+   * - ``row_count_mac_row_chain``
+     - proved, k = 1
+     - 236
+   * - ``row_count_mac_group_chain``
+     - proved, k = 1
+     - 150
+   * - ``row_count_mac_stages``
+     - proved, k = 1
+     - 11
+   * - ``row_count_mac_pipe``
+     - proved, k = 1
+     - 12
    * - ``row_count_mac_cover``
      - both covers reached (steps 10 and 13)
-     - 20
+     - 36
    * - ``host_windows_prove``
      - proved, k = 4
-     - 75
+     - 46
    * - ``host_windows_cover``
      - all four covers reached (step 5)
-     - 34
+     - 16
 
 Coverage
 ========
@@ -869,7 +950,10 @@ A survivor that is equivalent to the RTL is listed in ``dv/mutants/waived.tsv`` 
 proved or waived, with its reason. A proved row is proved equal to the RTL by
 ``dv/mutants/equiv``, which the runner runs again whenever the row survives, and the row
 passes only if the proof closes. A waived row rests on its written reason, and the
-whole table may have at most two.
+whole table may have at most two. The table now has 5 rows proved equivalent (m08, m33,
+m42, m60 and m72) and 1 waived (m68), and the other 61 were killed in the timed run
+below. ``make mutants MUTANTS="m42 m68" MUTANT_PROOF_SIZES=pnr`` passes both, m42 as
+proved and m68 as waived, in 142 s with ``JOBS=1``.
 
 ``equiv`` elaborates the RTL and the mutated copy once each, flat, with the mutated
 module as top. A module with interface ports is proved through a wrapper with flat
@@ -887,6 +971,18 @@ size) or with one partition for the whole unit. m33 is therefore proved by yosys
 starting at zero, and is marked ``dprove`` in ``waived.tsv``. Two faults planted in
 ``bnp_mac`` (a flipped part test and a weight register that reads itself) are reported
 not equivalent by the same proof.
+
+A one-line fault can leave the elaborated design unchanged, for example where it only
+rewrites a constant. A row marked ``netlists`` is proved by comparing the two flat
+netlists that eqy would read, written as RTLIL, once their source location attributes
+(``attribute \src``) are deleted. They differ there only because gold and gate are
+read from different folders. The rest of the two files must be identical byte for
+byte, so every cell, parameter, wire and connection is compared, and identical netlists
+are equal from any state. The comparison reports a difference for killed rows such as
+m06 and m41. m42 narrows the cast of a constant that fits either width, and it is
+proved this way. eqy on the same netlists proved 451 of the 860 partitions at the pnr
+size in 32 minutes (860 MB) before it was stopped, which would add about an hour per
+size to every run of the table.
 
 .. list-table::
    :header-rows: 1
@@ -908,6 +1004,11 @@ not equivalent by the same proof.
      - proved once by ``dprove -b -r`` run by hand on a miter built by an earlier form
        of the script (131 s after about 13 minutes to build the miter). The committed
        script's run was ended by the kernel at 13.5 GB.
+   * - m42
+     - ``bnp_job_fetch``
+     - identical flat netlists
+     - 9 s (4,616 cells)
+     - 11 s (4,611 cells)
    * - m60
      - ``bnp_act_fn``
      - eqy, 31 partitions
@@ -924,22 +1025,41 @@ size only, because the full-size proof of m33 takes about 20 minutes and more me
 than a CI machine can be expected to have, most of it to build the miter (72,154
 registers and 2.2 million AND gates).
 
-Two rows are waived. m42 narrows the cast of a constant that fits either width.
-``equiv --netlists m42`` finds the elaborated netlists identical at both sizes, but
-that only compares the netlists module by module and is not a proof, and the eqy proof
-of ``bnp_job_fetch`` with its flop RAMs was too heavy to run to its end. m68 resets a
-control register of the MAC array to 1 in place of 0, which changes only what the
-accumulators add while reset is asserted. eqy cannot prove it, because the registers
-differ during reset, and a SymbiYosys proof from reset with abc pdr did not close in 15
-minutes. ``dprove``, which compares the outputs in every cycle from an all-zero state
-with reset free, finds a difference in frame 156 of a random trace. Replayed as a Yosys
-witness, the trace shows that the accumulators take the tree sum at each reset edge,
-and that the fault reaches a row only where the first weight group after a reset has
-its start-of-row flag low. The weight decoder never sends such a group, because it
-raises the flag wherever its in-row count is zero, and that count is reset with the
-array and at the start of every matrix. Such a group would also fail the array's own
-assertion ``a_acc_same_row``. No test that keeps to the group protocol can therefore
-kill m68. The waiver in ``dv/mutants/waived.tsv`` gives the trace frame by frame.
+One row is waived. m68 resets a control register of the MAC array to 1 in place of 0,
+which changes only what the accumulators add while reset is asserted. eqy cannot prove
+it, because the registers differ during reset. ``dprove``, which compares the outputs
+in every cycle from an all-zero state with reset free, finds a difference in frame 156
+of a random trace. Replayed as a Yosys witness, the trace shows that the accumulators
+take the tree sum at each reset edge, and that the fault reaches a row only where the
+first weight group after a reset has its start-of-row flag low. The weight decoder
+never sends such a group, because it raises the flag wherever its in-row count is zero,
+and that count is reset with the array and at the start of every matrix. Such a group
+would also fail the array's own assertion ``a_acc_same_row``. No test that keeps to the
+group protocol can therefore kill m68. The waiver in ``dv/mutants/waived.tsv`` gives
+the trace frame by frame.
+
+A proof of m68 under the group protocol has not closed. ``equiv --protocol m68`` builds
+the same miter as a from-reset row and assumes the input rules in
+``dv/mutants/bnp_mac_protocol.sv``. These are the row count proof's rules, or weaker
+ones:
+
+* a step command comes only while ``cmd_ready`` is high, and never for a tag whose
+  last step the array has not reported done,
+* a group comes only for a tag between its command and its kill,
+* a group starts a row exactly when its tag has no row open, and
+* a group that does not start a row follows an unfinished group of the same tag.
+
+The miter gives each gate register its gold twin's value in the first cycle through a
+mux, so that abc ``scorr`` can pair the registers by induction. At the pnr size scorr
+leaves 6,869 of the 14,891 registers, and abc pdr is still open at the 900 s limit of
+the script (673 MB at most). With every group and command rule of the row count proof
+assumed instead, it is open at the limit as well (695 MB). The rules do not hide a real
+difference. On the model that ``equiv --protocol m56`` writes for m56, whose issue stage
+takes a group only while the skid register is full, abc bmc3 run by hand finds the
+outputs differ in frame 3. The row count proof states
+by hand how groups chain from the issue stage to the accumulators, and pdr would have
+to find that chain here together with the equality of every bit of the hold and skid
+rows.
 
 Run time
 --------
@@ -957,4 +1077,5 @@ tests first.
 
 In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
 the whole table took 1,281 s. All 67 rows passed (61 killed, 4 proved equivalent and 2
-waived), with 2,658 of 4,490 compiles served from the cache.
+waived), with 2,658 of 4,490 compiles served from the cache. That run had m42 waived,
+and its proof at the pnr size now adds about 10 s.
