@@ -537,29 +537,33 @@ task automatic reset_block(int cycles = 8);
   end
 endtask
 
-// Seed of one stimulus stream, from the test's name and +seed alone, so that a test runs
-// the same in a bench built with its body only and in one built with every body
-function automatic longint unsigned seed_of(string stream);
+// Stimulus streams. The bus models and the body draw from generators of their own, seeded
+// from the test's name, a seed and the stream's name, so a test runs the same whichever other
+// bodies the build holds. Bodies must draw from stimulus and not call $urandom, because the
+// simulator serves $urandom from the generator of the process it last started or woke. At
+// time 0 that is the body started last, so code outside the body (the reseed below, for one)
+// takes draws from it in one build and not in another.
+bnp_random stimulus = new(64'h626F_6479_0000_0001);
+
+function automatic void seed_streams(int seed);
   string test = "";
-  int seed = 1;
   void'($value$plusargs("test=%s", test));
-  void'($value$plusargs("seed=%d", seed));
-  return stream_seed(test, seed, stream);
+  mem.stream.state = stream_seed(test, seed, "mem");
+  lite.stream.state = stream_seed(test, seed, "lite");
+  stimulus.state = stream_seed(test, seed, "body");
+  void'($urandom(int'(stream_seed(test, seed, "shared"))));
 endfunction
 
-// The bus models draw first at a clock edge, so seeding them at time 0 covers the bodies that
-// read no settings too. The simulator seeds each new process from the shared generator, so
-// its state depends on the build, and so would a plain always block that called $urandom.
+// The bus models draw first at a clock edge, so seeding at time 0 covers the bodies that read
+// no settings too. The shared generator is reseeded as well, for any process outside the
+// bench that calls $urandom.
 initial begin
-  mem.stream.state = seed_of("mem");
-  lite.stream.state = seed_of("lite");
-  void'($urandom(int'(seed_of("shared"))));
+  int seed = 1;
+  void'($value$plusargs("seed=%d", seed));
+  seed_streams(seed);
 end
 
-// The body's own generator, which seeds every process it forks. Reseeding with $urandom(seed)
-// would not reach it, because the simulator applies that seed to the shared generator only.
 task automatic settings_from_plusargs();
-  process::self().srandom(int'(seed_of("body")));
   void'($value$plusargs("watchdog=%d", watchdog_limit));
 endtask
 
@@ -644,6 +648,23 @@ function automatic int batch_jobs(int batch, output logic [15:0] mask);
   return count;
 endfunction
 
+// Address of a slot of a tenant's completion ring
+function automatic addr_t record_slot(int tenant, int slot);
+  return list.tenants[list.find_tenant(tenant)].cring + addr_t'(16 * slot);
+endfunction
+
+// The record in a slot of a tenant's completion ring
+function automatic cpl_t record_at(int tenant, int slot);
+  cpl_t record;
+  addr_t addr = record_slot(tenant, slot);
+  record.job_id = int'(mem.image.read_le(addr, 4));
+  record.status = int'(mem.image.read_le(addr + 4, 1));
+  record.field = int'(mem.image.read_le(addr + 5, 1));
+  record.layer = int'(mem.image.read_le(addr + 6, 1));
+  record.frame = int'(mem.image.read_le(addr + 7, 1));
+  return record;
+endfunction
+
 // Reads the new records of a tenant from its ring and frees them
 task automatic take_records(int tenant);
   logic [31:0] producer;
@@ -653,13 +674,8 @@ task automatic take_records(int tenant);
   lite.reg_write(tenant_reg(tenant, "INT_STATUS"), regs("INT_CPL") | regs("INT_ERR"));
   lite.reg_read(tenant_reg(tenant, "CRING_PROD"), producer);
   while (consumed[tenant] != int'(producer)) begin
-    addr_t base = list.tenants[info].cring + addr_t'(16 * consumed[tenant]);
-    cpl_t record;
-    record.job_id = int'(mem.image.read_le(base, 4));
-    record.status = int'(mem.image.read_le(base + 4, 1));
-    record.field = int'(mem.image.read_le(base + 5, 1));
-    record.layer = int'(mem.image.read_le(base + 6, 1));
-    record.frame = int'(mem.image.read_le(base + 7, 1));
+    addr_t base = record_slot(tenant, consumed[tenant]);
+    cpl_t record = record_at(tenant, consumed[tenant]);
     check(mem.image.read_le(base + 8, 8) == 0, $sformatf("reserved bytes of record %0h", record.job_id));
     check(!got_records.exists(record.job_id), $sformatf("second record for job %0h", record.job_id));
     got_records[record.job_id] = record;

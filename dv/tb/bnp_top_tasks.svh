@@ -333,10 +333,10 @@ endfunction
 
 // Address of the record of a job in its tenant's completion ring, or zero
 function automatic addr_t record_addr(int tenant, int unsigned job_id);
-  int info = list.find_tenant(tenant);
-  for (int slot = 0; slot < list.tenants[info].cring_size; slot++) begin
-    addr_t addr = list.tenants[info].cring + addr_t'(16 * slot);
-    if (mem.image.read_le(addr, 4) == longint'(job_id)) return addr;
+  int size = list.tenants[list.find_tenant(tenant)].cring_size;
+  for (int slot = 0; slot < size; slot++) begin
+    cpl_t record = record_at(tenant, slot);
+    if (record.job_id == job_id) return record_slot(tenant, slot);
   end
   return 0;
 endfunction

@@ -162,18 +162,13 @@ task automatic completion_lineup(int job);
   memory_pulse();
   for (int tenant = 0; tenant < FETCH_TENANTS; tenant++) begin
     int info = list.find_tenant(tenant);
-    addr_t base = list.tenants[info].cring + addr_t'(16 * consumed[tenant]);
     int unsigned job_id = fetch_job(tenant, job);
     cpl_t want = want_records[job_id];
     cpl_t got;
     logic [31:0] value;
     poll_register(tenant_reg(tenant, "CRING_PROD"), 32'hFFFF,
                   32'((consumed[tenant] + 1) % list.tenants[info].cring_size), LIMIT, "producer of a fetch tenant");
-    got.job_id = int'(mem.image.read_le(base, 4));
-    got.status = int'(mem.image.read_le(base + 4, 1));
-    got.field = int'(mem.image.read_le(base + 5, 1));
-    got.layer = int'(mem.image.read_le(base + 6, 1));
-    got.frame = int'(mem.image.read_le(base + 7, 1));
+    got = record_at(tenant, consumed[tenant]);
     read_tenant(tenant, "ERR_STATUS", value);
     expect_err_status(tenant, regs("ERR_JOB_ERROR") | (got.job_id == 0 ? regs("ERR_CPL_WRITE") : 0));
     if (got.job_id == 0) begin

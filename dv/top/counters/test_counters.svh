@@ -102,17 +102,6 @@ if (1) begin : counters
     return count;
   endfunction
 
-  function automatic cpl_t record_at(int tenant, int slot);
-    cpl_t record;
-    addr_t addr = list.tenants[list.find_tenant(tenant)].cring + addr_t'(16 * slot);
-    record.job_id = int'(mem.image.read_le(addr, 4));
-    record.status = int'(mem.image.read_le(addr + 4, 1));
-    record.field = int'(mem.image.read_le(addr + 5, 1));
-    record.layer = int'(mem.image.read_le(addr + 6, 1));
-    record.frame = int'(mem.image.read_le(addr + 7, 1));
-    return record;
-  endfunction
-
   task automatic expect_bytes(int tenant);
     check_counter(tenant, "READ_BYTES_LO", read_bytes[tenant]);
     check_counter(tenant, "WRITE_BYTES_LO", write_bytes[tenant]);

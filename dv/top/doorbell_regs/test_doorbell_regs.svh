@@ -108,7 +108,7 @@ if (1) begin : doorbell_regs
 
     // Writable bits, byte strobes, and back to the reset value
     foreach (rw_regs[index]) begin
-      logic [31:0] pattern = $urandom;
+      logic [31:0] pattern = 32'(stimulus.next());
       write_ok(rw_regs[index].addr, 32'hFFFF_FFFF, rw_regs[index].name);
       expect_reg(rw_regs[index].addr, rw_regs[index].mask | (rw_regs[index].reset_value & ~rw_regs[index].mask),
                  {rw_regs[index].name, " all ones"});

@@ -234,17 +234,36 @@ if (1) begin : isolation
   logic [127:0] first_records[int unsigned];
 
   // The 16 bytes of a job's record in a tenant's completion ring, found by job ID
-  function automatic bit ring_record(bnp_mem_image image, int tenant, int unsigned job_id,
-                                     output logic [127:0] record);
-    range_t ring = completion_ring(list.tenants[list.find_tenant(tenant)]);
+  function automatic bit ring_record(int tenant, int unsigned job_id, output logic [127:0] record);
+    addr_t addr = record_addr(tenant, job_id);
     record = '0;
-    for (addr_t addr = ring.first; addr < ring.last; addr += 16) begin
-      if (image.read_le(addr, 4) != longint'(job_id)) continue;
-      record = {image.read_le(addr + 8, 8), image.read_le(addr, 8)};
-      return 1;
-    end
-    return 0;
+    if (addr == 0) return 0;
+    record = {mem.image.read_le(addr + 8, 8), mem.image.read_le(addr, 8)};
+    return 1;
   endfunction
+
+  // A wait that the wait-bound monitor checks can see at most one step of each of the two
+  // other tenants (interface specification, section Scheduling), and no step of this test
+  // charges half of QUANTUM, so WAIT_OVERRUN must stay clear
+  task automatic expect_no_overrun(string what);
+    logic [31:0] value;
+    logic [31:0] quantum;
+    longint largest = 0;
+    foreach (list.jobs[index]) begin
+      job_t job = model.read_job(list.jobs[index].desc);
+      layer_t layer = model.read_layer(job.model_ptr + 64);
+      longint charge = model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
+      if (charge > largest) largest = charge;
+    end
+    lite.reg_read(regs("QUANTUM"), quantum);
+    check(2 * largest <= longint'(quantum),
+          $sformatf("%s: steps of %0d array cycles against QUANTUM %0d", what, largest, quantum));
+    lite.reg_read(regs("STATUS"), value);
+    check((value & regs("STATUS_WAIT_OVERRUN")) == 0,
+          $sformatf("%s: STATUS reads %h, WAIT_OVERRUN set", what, value));
+    $display("%s: STATUS reads %h, steps of at most %0d array cycles, QUANTUM %0d", what, value,
+             largest, quantum);
+  endtask
 
   function automatic string output_owner(addr_t addr, range_t spans[$], int unsigned owners[$]);
     foreach (spans[index]) begin
@@ -318,7 +337,7 @@ if (1) begin : isolation
       if (!others[tenant]) continue;
       if (!first_records.exists(job_id)) begin
         check(0, $sformatf("no record of %s kept from the run with the offender", job_name));
-      end else if (!ring_record(mem.image, tenant, job_id, again)) begin
+      end else if (!ring_record(tenant, job_id, again)) begin
         check(0, $sformatf("no record of %s in the run without the offender", job_name));
       end else begin
         records++;
@@ -517,6 +536,7 @@ if (1) begin : isolation
     $display("waits with more than one step of another tenant: %0d", literal_exceeded);
     tail[OFFENDER] = 0;
     check_outcome(others);
+    expect_no_overrun("run with the offender");
 
     // Keep the two tenants' outputs and records
     first_image = mem.image.copy();
@@ -525,7 +545,7 @@ if (1) begin : isolation
       int unsigned job_id = job_id_of(job_entry);
       logic [127:0] record;
       if (tenant == OFFENDER) continue;
-      if (ring_record(mem.image, tenant, job_id, record)) first_records[job_id] = record;
+      if (ring_record(tenant, job_id, record)) first_records[job_id] = record;
     end
 
     // The same jobs again from a block reset and a fresh image, with the offender left out. The
@@ -550,6 +570,7 @@ if (1) begin : isolation
     wait_records(others_jobs, others, 2_000_000);
     wait_cycles(2000);
     check_outcome(others);
+    expect_no_overrun("run without the offender");
     compare_runs(others);
     finish("isolation");
   endtask

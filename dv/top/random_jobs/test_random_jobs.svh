@@ -136,12 +136,20 @@ if (1) begin : random_jobs
     logic [15:0] tenants = '0;
     logic [15:0] clean;
     int last_batch = 0;
-    longint start = cycle;
+    longint start;
+    longint bursts_at_start;
+    longint masked_at_start;
 
     clear_case();
     read_plan(name);
-    void'($urandom(case_seed));
     reset_block();
+
+    // Every stream restarts from the case's seed once the block is back out of reset, and the
+    // figures of the case count from there, so the case logs as it would alone
+    seed_streams(case_seed);
+    start = cycle;
+    bursts_at_start = bursts_checked;
+    masked_at_start = masked_irq_cycles;
     load_case(name);
     check_identity();
     foreach (list.tenants[index]) begin
@@ -170,7 +178,9 @@ if (1) begin : random_jobs
 
     check_outcome(clean);
     check_faulty();
-    $display("case %s: %0d cycles, %0d checks failed", name, cycle - start, errors - errors_at_start);
+    $display("case %s: %0d cycles, %0d bursts, %0d tenant cycles with INT_ENABLE zero, %0d checks failed", name,
+             cycle - start, bursts_checked - bursts_at_start, masked_irq_cycles - masked_at_start,
+             errors - errors_at_start);
     if (errors != errors_at_start) failed_cases.push_back(name);
   endtask
 

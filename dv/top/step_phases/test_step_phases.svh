@@ -54,18 +54,12 @@ if (1) begin : step_phases
   task automatic take_other(cpl_t want, bit written);
     int info = list.find_tenant(OTHER);
     int size = list.tenants[info].cring_size;
-    addr_t base = list.tenants[info].cring + addr_t'(16 * consumed[OTHER]);
     logic [31:0] value;
     logic [31:0] want_errors = written ? (want.status != ST_OK ? regs("ERR_JOB_ERROR") : 0) : regs("ERR_CPL_WRITE");
     poll_register(tenant_reg(OTHER, "CRING_PROD"), 32'hFFFF, 32'((consumed[OTHER] + 1) % size), LIMIT,
                   "producer of the other tenant");
     if (written) begin
-      cpl_t got;
-      got.job_id = int'(mem.image.read_le(base, 4));
-      got.status = int'(mem.image.read_le(base + 4, 1));
-      got.field = int'(mem.image.read_le(base + 5, 1));
-      got.layer = int'(mem.image.read_le(base + 6, 1));
-      got.frame = int'(mem.image.read_le(base + 7, 1));
+      cpl_t got = record_at(OTHER, consumed[OTHER]);
       check(got == want, $sformatf("other tenant completed %0h %0d/%0h/%0d/%0d, expected %0h %0d/%0h/%0d/%0d",
                                    got.job_id, got.status, got.field, got.layer, got.frame, want.job_id, want.status,
                                    want.field, want.layer, want.frame));
