@@ -93,7 +93,11 @@ At the end each test prints how many bursts, window settings, masked cycles and 
 reads these checks saw.
 
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
-``+seed=N`` sets the seed of every random choice.
+``+seed=N`` sets the seed of every random choice. The memory model, the register port
+and the test body each draw from a stream of their own, seeded from the test's name and
+the seed, and no test calls ``$urandom``. Verilator answers ``$urandom`` from the
+generator of the process it last started, so a shared generator would give a test other
+figures in the all-test build than built alone.
 
 Reference model
 ===============
@@ -359,7 +363,8 @@ with the status, field, layer and frame that both the reference model and the
 compressor predict.
 
 ``make test`` runs the fixed seeds 59, 143 and 166 in one simulation. The log names each
-seed (``case random_pnr_N``), and a failing seed is run alone with
+seed (``case random_pnr_N``). Every case seeds all streams again from its own seed after
+its reset, so a failing seed is run alone, with the same log, by
 ``make test-random_jobs SEED=N``, which also takes a quoted list of seeds. ``make
 regress`` runs ``REGRESS_SEEDS`` seeds at the pnr size (50) and ``REGRESS_FULL_SEEDS`` at
 full size (3) from seed ``REGRESS_FIRST`` (1), one simulation each and ``REGRESS_JOBS``
@@ -1119,12 +1124,12 @@ Performance
      - measured by
    * - reference projected-LSTM layer-step, full size, 64 streams, doorbell to
        interrupt, 256-cycle latency, 30% random back-pressure
-     - 77,551 cycles, bit-exact
+     - 77,568 cycles, bit-exact
      - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
        random backpressure (Requirements, Use cases)
      - ``make test-ref_step``
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
-     - 75,062 cycles per step, 1,334 more than its 73,728 array cycles, so 512 live
+     - 75,064 cycles per step, 1,336 more than its 73,728 array cycles, so 512 live
        streams (4,000 steps a second) take 300 M of the 400 M cycles, against 295 M
        sized. The test checks each step's share against the 80,000-cycle limit of one
        step, because the specification gives no figure for steps back to back.
@@ -1149,7 +1154,7 @@ Performance
      - ``make test-dma_pnr``
    * - GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle
        latency, doorbell to interrupt against array cycles charged
-     - 15,455 for 6,144, 21,946 for 12,288, 34,417 for 24,576
+     - 15,614 for 6,144, 21,863 for 12,288, 34,326 for 24,576
      - none stated
      - ``make test-formats``
    * - the same at full size (K = 32, 64, 128), 16 frames of 768 rows
