@@ -35,12 +35,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - 7 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch), with a worst setup WNS of +319.1 ps (sched,
-       WC), a worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
-       unrouted net. wdec missed hold at BC by 6.8 ps in its first attempt. cell, act,
-       dma and the blocks act_lane, dma_wfeed and dma_wrport are not routed under this
-       model, and dma_wrport failed global routing.
+     - 8 of 11 units routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane, dma_wfeed
+       and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a worst hold WNS
+       of +5.2 ps (job_fetch, BC), and no router DRC violation or unrouted net. wdec
+       missed hold at BC by 6.8 ps in its first attempt. cell and dma are not routed
+       under this model.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -247,7 +247,7 @@ parent as macros.
      - act
      - 2
      - ``bnp_act_lane``
-     - about 24,200 (estimate)
+     - 24,739 after synthesis
    * - dma_wfeed
      - dma
      - 1
@@ -308,19 +308,13 @@ the cells of a whole unit are the parent's count plus each block's count once pe
 instance. It lists the blocks among the macros placed, and fails when the blocks placed
 differ from those in the parent's netlist.
 
-No block or parent has been laid out under the present port timing model. The chain
-was checked short of detailed routing, under the earlier model that timed the ports
-against the ideal clock, with abstracts written from earlier stages of the blocks (the
-flow's ``ABSTRACT_SOURCE``). ``act`` ran through global routing on the abstract of the
-lane after its clock tree, and the parent's clock tree was balanced to the lane's own
-insertion delay (188 to 220 ps at WC). How the parent's ports and the lane's meet under
-the present model has not been seen. ``dma`` ran through its floorplan on the abstracts
-of its placed blocks, where every signal pin of each block instance (1,317 on a write
-port, 635 of them from its interface port) was connected. The macro placer took about
-30 minutes there, and the placement of the cells of ``dma`` is unchecked. An abstract
-written before the block's clock tree carries the clock pin of every flop on its clock
-port (643 fF on the lane), so only one written after it is fit for a parent's clock
-tree.
+``act`` is routed on the abstracts of its two routed lanes with every check met (see
+Results). Its clock tree is balanced to the lanes' own insertion delay, which the lane's timing
+model carries on its clock pin, so the parent's tree reaches a lane's clock pin at 139 ps
+and the parent's own flops at up to 354 ps (the skew report of the final stage). The paths between the parent and the lanes are timed through the lanes' models at both
+corners. An abstract written before the block's clock tree would carry the clock pin of
+every flop on its clock port (643 fF on the lane), so only one written after routing is
+fit for a parent's clock tree.
 
 The write port's ``req_ready`` follows ``flush_start`` within the cycle, because a
 memory-side reset must hold new requests back from its first edge (Besra-NPU interface,
@@ -437,24 +431,23 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      -
      -
    * - act
-     - about 51,800 (estimate)
+     - 6,409 and 2 blocks (55,887 with the lanes), 121
      - 1,028
-     - parent of act_lane, not laid out
-     -
-     -
-     -
-     -
-     -
+     - routed, every check met, on the abstracts of the two lanes
+     - +786.3 / +1,354.8
+     - +95.5 / +22.9
+     - 19,122, 35%
+     - 2 act_lane of 94.73 x 94.73 um
+     - 27 min, 6.9 GB
    * - act_lane
-     - 24,739
+     - 24,739, 0
+     - 156
+     - block of act, routed, every check met
+     - +354.4 / +1,065.9
+     - +93.8 / +19.7
+     - 2,926, 36%
      -
-     - block of act, not detailed-routed. After global routing, setup +274.3 ps at WC on
-       estimated wires, area 2,926 um2.
-     -
-     -
-     -
-     -
-     -
+     - 9 min, 8.1 GB
    * - dma
      - about 57,800 (estimate)
      - 6,159
@@ -465,29 +458,27 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      -
      -
    * - dma_wfeed
-     - 19,113
+     - 19,113, 0
+     - 1,744
+     - block of dma, routed, every check met
+     - +723.3 / +1,214.7
+     - +91.8 / +18.1
+     - 2,805, 38%
      -
-     - block of dma, not detailed-routed. After global routing, setup +661.3 ps at WC on
-       estimated wires, area 2,805 um2.
-     -
-     -
-     -
-     -
-     -
+     - 27 min, 8.7 GB
    * - dma_wrport
-     - 13,637 (earlier run)
-     -
-     - block of dma, not routed. Global routing failed on congestion over and between
-       its RAMs, whose obstructions leave no horizontal track below M5: at 35%
-       utilization with the pins kept off the die edges in front of the RAMs the
-       overflow was 19,399 (M2 10,314, M3 7,687, M4 845, M5 553), and at 25% it still
-       failed.
-     -
-     -
-     -
+     - 13,637, 44
+     - 1,312
+     - block of dma, routed, every check met, with its RAMs placed by hand. Two earlier
+       floorplans with the RAMs placed by the macro placer (35% utilization with the
+       pins kept off the die edges in front of the RAMs, and 25%) failed global routing
+       on congestion over and between the RAMs (overflow 19,399 at 35%).
+     - +741.6 / +865.9
+     - +96.4 / +15.2
+     - 11,301, 61%
      - 6 of 64 x 256
-     -
+     - 36 min, 6.8 GB
 
-Seven of the eleven units are routed with every check met, and ``make pnr`` has not
-passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
+Eight of the eleven units and the three blocks of act and dma are routed with every
+check met, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
 RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
