@@ -1098,9 +1098,8 @@ later ones take the design's files from the cache, and then the rows of the slow
 tests first.
 
 In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
-the whole table took 1,281 s. All 67 rows passed (61 killed, 4 proved equivalent and 2
-waived), with 2,658 of 4,490 compiles served from the cache. That run had m42 waived,
-and its proof at the pnr size now adds about 10 s.
+the whole table took 1,305 s. All 67 rows passed (61 killed, 5 proved equivalent and 1
+waived), with 2,678 of 4,508 compiles served from the cache.
 
 Results
 =======
@@ -1304,8 +1303,8 @@ Tests, proofs and CI
      - passed
      - each tested (Requirements, Verification)
      - ``make test-corner``, ``make test-reset_writes``
-   * - ``make test`` suite, 22 unit and 29 top-level tests
-     - 51 passed, none failed, in the instrumented build that ``make ci`` runs
+   * - ``make test`` suite, 22 unit and 31 top-level tests
+     - 53 passed, none failed, in the instrumented build that ``make ci`` runs
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make coverage``
@@ -1372,13 +1371,12 @@ Tests, proofs and CI
        sign-off)
      - ``make gate``
    * - CI time
-     - 3,044 s (51 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
-       an empty compiler cache, on two cores while other work used the others. Lint and
-       elaboration took 2 minutes, the coverage run 1,709 s with the proofs beside it
-       (5 proved, 6 covers, 1 bounded check, the listed ``row_count_mac`` time-out), and
-       the mutation table 1,281 s. The machine already had ccache and the Python
-       packages, so ``.ci/run`` installed nothing.
+     - 2,993 s (50 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
+       an empty compiler cache, on two cores while layout runs used the others. It
+       installed ccache, and lint and elaboration took under a minute. The coverage run
+       took 1,631 s with the proofs beside it (14 proved, 6 covers reached), and the
+       mutation table 1,305 s.
      - at most 90 minutes on two cores, and the requirements aim at about half an hour,
        with coverage, formal and mutants added to lint, test and elab (Requirements,
        Verification and sign-off)
-     - ``env -i HOME=<empty folder> PATH="$PATH" taskset -c 2,3 .ci/run``
+     - ``env -i HOME=<empty folder> PATH="$PATH" taskset -c 0,1 .ci/run``
