@@ -1157,18 +1157,16 @@ Performance
      - none stated
      - ``make test-formats``
    * - the same at full size (K = 32, 64, 128), 16 frames of 768 rows
-     - 84,881 for 49,152, 84,913 for 49,152, 115,681 for 98,304, earlier RTL
+     - 84,902 for 49,152, 84,934 for 49,152, 115,717 for 98,304
      - none stated
      - ``make test-full``
    * - GRU layer of 144 rows of four groups into the activation unit, full size
-     - 601 cycles from the first array cycle to the last chunk, no array stall, earlier
-       RTL
+     - 601 cycles from the first array cycle to the last chunk, no array stall
      - none stated (the test asks for the 576 array cycles plus the unit's depth of 25)
      - ``make test-act_gru_rate``
    * - dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of
        512 rows with K = 256, one frame of 64 streams, full size
-     - bit-exact, 273,466 cycles doorbell to interrupt for 270,336 array cycles, earlier
-       RTL
+     - bit-exact, 273,257 cycles doorbell to interrupt for 270,336 array cycles
      - matrices up to 4,096 rows by 1,024 columns, dense allowed (Requirements,
        Architecture), no cycle target
      - ``make test-full``
@@ -1261,12 +1259,12 @@ Accuracy and formats
      - ``make accuracy``
    * - accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size
      - 99.9999% within 3 LSB (2 of 2,048,000 beyond), none beyond 8, worst 3.19 LSB
-       (per layer 3.19, 1.82, 2.20), earlier RTL
+       (per layer 3.19, 1.82, 2.20)
      - as above
      - ``make test-full``
    * - accuracy, three GRU layers, 100 frames of 64 streams, full size
      - 100.000% within 3 LSB, none beyond 8, worst 2.71 LSB (per layer 1.89, 2.57,
-       2.71), earlier RTL
+       2.71)
      - as above
      - ``make test-full``
    * - directed format and shape cases, pnr size
@@ -1275,7 +1273,7 @@ Accuracy and formats
        batches and one-frame jobs, each bit-exact (Requirements, Use cases)
      - ``make test-formats``
    * - the same cases at full size, less the 4,096-row FC layer
-     - 15 of 15 cases bit-exact, earlier RTL
+     - 15 of 15 cases bit-exact
      - as above
      - ``make test-full``
 
@@ -1308,8 +1306,10 @@ Tests, proofs and CI
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make coverage``
-   * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size
-     - 53 passed, none failed, earlier RTL
+   * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, 18 of
+       them with a faulty tenant, 376 jobs
+     - 53 passed, none failed, 2.2 million cycles in all, the longest seed 150,811
+       cycles (pnr seed 10)
      - none stated
      - ``make regress``
    * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
@@ -1320,12 +1320,8 @@ Tests, proofs and CI
      - none stated
      - ``make regress`` in the four runs of Random test
    * - the 13 unit tests at full size and the three long top-level tests
-     - 16 passed, none failed, in 68 minutes on two shared cores (23 of them for the
-       full-size bench build), earlier RTL. After later fixes to the activation unit's
-       chunk count on a kill and to the DMA unit's count at a memory-side reset, the
-       act, cell and dma unit tests passed again at full size on their own seeds and on
-       seeds 2, 8, 9, 11, 12, 17 and 19 of dma and 2, 3, 5, 8, 9, 11 and 13 of act and
-       cell.
+     - 16 passed, none failed, in 485 s on two cores (121 s of them for the full-size
+       bench build)
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds

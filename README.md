@@ -99,7 +99,7 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | coverage | every unit at 100% of lines and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
 | proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make mutants` |
-| accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size (earlier RTL), none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
+| accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
 | layout at 400 MHz | 8 of 11 units and the three blocks of act and dma routed with every check met. wdec missed hold at BC by 6.8 ps in its first attempt, and cell and dma are not yet routed | every unit routed with every check met | `make pnr` |
 
