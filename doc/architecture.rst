@@ -359,7 +359,10 @@ rest of every burst on its list and then the bursts still queued behind them, al
 as zero error beats. A write port takes and drops the data of its queued bursts and
 retires every burst with a bus error without waiting for a B response. A port takes
 no new request until it is empty again, so a later request never mixes with these
-answers. The per-slot outstanding counts then fall to zero through the normal
+answers. Its ``req_ready`` comes from registers only and cannot drop within the
+cycle before the reset's first edge, so a request taken at that edge is one of those
+it holds and is answered with them. This keeps the reset inputs off every path to a
+client's ready. The per-slot outstanding counts then fall to zero through the normal
 path, and the affected jobs end as they would after an SLVERR. For example, a
 weight port with 16 bursts of 16 beats in flight and a 64-beat request queued
 behind them answers 320 error beats in about 330 cycles.

@@ -1090,9 +1090,11 @@ low. A write burst that was partly sent is abandoned, because the memory system 
 in reset too and expects none of it.
 
 Every DMA request that a unit had made before that first edge and that has not been
-fully answered is answered as a bus error. This covers reads and writes, bursts
-already on the bus and bursts still waiting to be issued, including bursts that the
-firewall would deny. For each such request:
+fully answered is answered as a bus error. A request counts as made before the first
+edge when the DMA takes it at that edge or earlier, because the unit presented it in
+the cycle before. This covers reads and writes, bursts already on the bus and bursts
+still waiting to be issued, including bursts that the firewall would deny. For each
+such request:
 
 * a read gets all its remaining beats in order, as error beats with zero data;
 * a write has all its data beats taken and dropped, and gets its response with a
@@ -1108,9 +1110,10 @@ been answered. Those made while ``axi_rst_n`` is still low wait in the DMA and a
 sent normally after release.
 
 The bus errors end the affected jobs as in `Errors`_. Every job, of any tenant,
-that had a read or write in flight at the first edge ends with a completion record
-of status 3 (bus error) with the layer and frame of its failing step, unless it had
-already failed for another cause. A descriptor read in flight ends its job with
+that had a read or write in flight at the first edge (taken by the DMA at or before
+it and not fully answered) ends with a completion record of status 3 (bus error)
+with the layer and frame of its failing step, unless it had already failed for
+another cause. A descriptor read in flight ends its job with
 status 3 and field 0, as in `Validation`_. The tenant sees the record on its completion ring,
 ``JOB_ERROR`` and ``INT_STATUS.ERR`` set, ``ERRORS`` counts one, and ``irq`` rises
 if ``ERR`` is enabled. The records are written after release. A completion record

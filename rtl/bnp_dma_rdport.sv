@@ -4,7 +4,8 @@
 // every earlier burst of the client has returned, then plays out its error beats,
 // so it needs no data buffer and keeps its place in the beat order. A memory-side
 // reset plays out the rest of every burst we hold as bus error beats, oldest first,
-// and new requests wait until that is done. A burst of a tenant in reset is never
+// and new requests wait until that is done. A request taken at the first edge of the
+// reset is one of those we hold, because req_ready comes from registers only. A burst of a tenant in reset is never
 // issued. It waits at the head like a denied burst and plays out bus error beats.
 module bnp_dma_rdport
   import bnp_pkg::*;
@@ -84,7 +85,7 @@ module bnp_dma_rdport
       .req_valid       (port.req_valid),
       .req             (port.req),
       .req_ready       (port.req_ready),
-      .hold            (flushing || flush_start),
+      .hold            (flushing),
       .idle            (split_idle),
       .check_offer     (check_offer),
       .check_tenant    (check_tenant),
@@ -200,7 +201,7 @@ module bnp_dma_rdport
     if (!rst_n) begin
       flushing <= 1'b0;
     end else if (flush_start) begin
-      flushing <= !port_empty;
+      flushing <= !port_empty || open_valid;
     end else if (port_empty) begin
       flushing <= 1'b0;
     end

@@ -6,8 +6,10 @@
 // accepted and dropped. Every burst, sent or denied, enters the response queue in
 // order, and each request gets one response carrying the worst error of its bursts.
 // A memory-side reset turns every burst we hold into a bus error: its data is taken
-// and dropped, and it retires without waiting for a response. A burst of a tenant in
-// reset is dropped the same way at the head, and its buffered beats are skipped.
+// and dropped, and it retires without waiting for a response. A request taken at the
+// first edge of the reset counts among those, because req_ready comes from registers
+// only. A burst of a tenant in reset is dropped the same way at the head, and its
+// buffered beats are skipped.
 module bnp_dma_wrport
   import bnp_pkg::*;
 #(
@@ -103,7 +105,7 @@ module bnp_dma_wrport
       .req_valid       (port.req_valid),
       .req             (port.req),
       .req_ready       (port.req_ready),
-      .hold            (flushing || flush_start),
+      .hold            (flushing),
       .idle            (split_idle),
       .check_offer     (check_offer),
       .check_tenant    (check_tenant),
@@ -393,7 +395,7 @@ module bnp_dma_wrport
     if (!rst_n) begin
       flushing <= 1'b0;
     end else if (flush_start) begin
-      flushing <= !port_empty;
+      flushing <= !port_empty || (port.req_valid && port.req_ready);
     end else if (port_empty) begin
       flushing <= 1'b0;
     end

@@ -14,6 +14,8 @@ module bnp_dma_wrport_sva
     input logic                  rst_n,
     input logic                  read_en,
     input logic                  flushing,
+    input logic                  flush_start,
+    input logic                  taken,
     input logic [           8:0] used,
     input logic                  store,
     input logic [BEAT_PTR_W-1:0] fill_ptr,
@@ -60,6 +62,13 @@ module bnp_dma_wrport_sva
   // nothing is read from a buffer emptied by a memory-side reset
   a_flush_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !read_en);
+
+  // no request is taken while the port answers a memory-side reset, and one taken at
+  // its first edge is answered with the rest
+  a_no_take_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> !flushing);
+  a_take_at_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_start && taken |=> flushing);
 
   // A store and a read never meet in one bank, because a single-port bank would
   // serve the store and lose the read.
@@ -124,6 +133,8 @@ endmodule
       .rst_n        (rst_n), \
       .read_en      (u_``CLIENT``.read_en), \
       .flushing     (u_``CLIENT``.flushing), \
+      .flush_start  (flush_start), \
+      .taken        (PORT.req_valid && PORT.req_ready), \
       .used         (9'(u_``CLIENT``.used)), \
       .store        (u_``CLIENT``.store), \
       .fill_ptr     (u_``CLIENT``.fill_ptr), \

@@ -202,9 +202,11 @@ module tb_dma;
   int orphan_ar = 0;
   int orphan_aw = 0;
   bit burst_at_release = 1'b0;
+  bit burst_at_bus_reset = 1'b0;  // requests offered in the cycle before a memory-side reset
   int bus_hold = 0;
   bit bus_release_pending = 1'b0;
   longint bus_reset_edge = -1;
+  int taken_at_reset = 0;
   longint bus_release_edge = -1;
   bit bus_up_before = 1'b0;
   bit ar_due_first = 1'b0;
@@ -543,8 +545,11 @@ module tb_dma;
     return o;
   endfunction
 
+  // A request taken at the first edge of a memory-side reset was made before it, so the
+  // reset answers it with the others as bus errors and it never reaches the bus.
   function automatic void accept_read(input int c, input dma_req_t r);
     burst_t bursts[$];
+    bit at_reset = (cycle == bus_reset_edge);
     split(r, 1'b0, bursts);
     foreach (bursts[i]) begin
       if (cut_active && bursts[i].tenant == cut_tenant) begin
@@ -555,13 +560,18 @@ module tb_dma;
         exp_rd[c].push_back(bursts[i]);
         continue;
       end
+      bursts[i].flushed = at_reset;
       exp_rd[c].push_back(bursts[i]);
       if (bursts[i].denied) begin
         exp_deny[bursts[i].tenant]++;
         denied_bursts++;
-      end else begin
+      end else if (!at_reset) begin
         exp_ar[c].push_back(bursts[i]);
       end
+    end
+    if (at_reset) begin
+      flush_open[c]++;
+      taken_at_reset++;
     end
     rd_owner[c].push_back(owner_of(r));
     open_request(r);
@@ -569,6 +579,7 @@ module tb_dma;
 
   function automatic void accept_write(input int w, input dma_req_t r);
     burst_t bursts[$];
+    bit at_reset = (cycle == bus_reset_edge);
     split(r, 1'b1, bursts);
     foreach (bursts[i]) begin
       automatic bit late = cut_active && bursts[i].tenant == cut_tenant;
@@ -577,6 +588,7 @@ module tb_dma;
         bursts[i].cut_late = 1'b1;
         cut_late_bursts++;
       end
+      bursts[i].flushed = at_reset;
       exp_wr[w].push_back(bursts[i]);
       for (int k = 0; k < bursts[i].beats; k++) begin
         wbeat_t b;
@@ -584,17 +596,18 @@ module tb_dma;
         b.strb = chance(60) ? '1 : {$urandom(), $urandom()};
         drive_w[w].push_back(b);
         drive_w_last[w].push_back(bursts[i].last && k == bursts[i].beats - 1);
-        if (!bursts[i].denied && !late) exp_w[w].push_back(b);
+        if (!bursts[i].denied && !late && !at_reset) exp_w[w].push_back(b);
       end
       if (late) begin
         cut_addr[bursts[i].addr] = 1'b1;
       end else if (bursts[i].denied) begin
         exp_deny[bursts[i].tenant]++;
         denied_bursts++;
-      end else begin
+      end else if (!at_reset) begin
         exp_aw[w].push_back(bursts[i]);
       end
     end
+    if (at_reset) taken_at_reset++;
     wr_owner[w].push_back(owner_of(r));
     open_request(r);
   endfunction
@@ -1412,7 +1425,7 @@ module tb_dma;
           next_rd_ok[c] = 1'b1;
           reqs_left[c]--;
         end
-        if (next_rd_ok[c] && (burst_at_release || eager || chance(
+        if (next_rd_ok[c] && (burst_at_release || burst_at_bus_reset || eager || chance(
                 40
             )) && rd_beats_owed[c] + int'(next_rd[c].beats_m1) + 1 <= cap_beats(
                 c
@@ -1439,7 +1452,7 @@ module tb_dma;
             next_wr_ok[w] = 1'b1;
             reqs_left[RD_CLIENTS+w]--;
           end
-          if (next_wr_ok[w] && (burst_at_release || eager || chance(40))) begin
+          if (next_wr_ok[w] && (burst_at_release || burst_at_bus_reset || eager || chance(40))) begin
             wq_valid[w] <= 1'b1;
             wq[w] <= next_wr[w];
             next_wr_ok[w] = 1'b0;
@@ -1460,6 +1473,7 @@ module tb_dma;
       end
     end
     if (release_cycle == cycle + 1) burst_at_release = 1'b0;
+    if (bus_hold > 0 || bus_release_pending) burst_at_bus_reset = 1'b0;
 
     // scheduler takes and bucket settings
     take_valid <= 1'b0;
@@ -1702,6 +1716,7 @@ module tb_dma;
         end
       end
       bus_hold = (round == 0) ? 2500 : urange(1, 5);
+      burst_at_bus_reset = 1'b1;
       $display("tb_dma: memory-side reset for %0d cycles at cycle %0d with %0d reads and %0d writes outstanding",
                bus_hold, cycle, reads_out, writes_out);
       start_traffic(80, 80);
@@ -1709,6 +1724,7 @@ module tb_dma;
       check_phase("memory reset");
     end
     if (first_cycle_due == 0) fail("no read burst waited through a memory-side reset");
+    if (taken_at_reset == 0) fail("no request was taken at the first edge of a memory-side reset");
     if (flush_beats == 0 || flush_writes == 0) begin
       fail($sformatf("memory-side reset answered %0d read beats and %0d writes", flush_beats,
                      flush_writes));
@@ -1780,8 +1796,9 @@ module tb_dma;
         "tb_dma: peaks %0d reads, %0d weight reads, %0d writes; %0d zero-strobe beats, %0d+%0d leftovers dropped, %0d+%0d addresses held over a reset",
         max_reads, max_weight, max_writes, zero_beats, leftover_r, leftover_b, orphan_ar,
         orphan_aw);
-    $display("tb_dma: memory-side reset answered %0d read beats and %0d write requests, reads within %0d cycles; first cycle after release: %0d read (%0d due), %0d write addresses",
-             flush_beats, flush_writes, flush_time, first_cycle_ar, first_cycle_due, first_cycle_aw);
+    $display("tb_dma: memory-side reset answered %0d read beats and %0d write requests (%0d taken at its first edge), reads within %0d cycles; first cycle after release: %0d read (%0d due), %0d write addresses",
+             flush_beats, flush_writes, taken_at_reset, flush_time, first_cycle_ar, first_cycle_due,
+             first_cycle_aw);
     $display("tb_dma: tenant reset cut %0d reads and %0d writes on the bus, answered %0d+%0d queued (%0d behind others) and %0d late bursts with %0d error beats and %0d write responses; %0d bursts of others issued meanwhile",
              cut_on_bus_rd, cut_on_bus_wr, cut_queued_rd, cut_queued_wr, cut_behind, cut_late_bursts,
              cut_beats, cut_writes, cut_others);
