@@ -219,6 +219,8 @@ in ``make test-full``.
    * - ``dma``
      - random clients against an AXI4 memory model and a reference of splitting,
        firewall, buckets, busy counts, quiet period, memory-side reset and tenant reset.
+       One memory-side reset starts from idle with a request from each of the seven
+       clients taken at its first edge, and every one must come back as a bus error.
        ``dma_reset_count`` runs the full size on a seed whose memory-side reset starts in
        the cycle after a write burst was granted.
    * - ``wdec``

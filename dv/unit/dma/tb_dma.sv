@@ -1724,7 +1724,26 @@ module tb_dma;
       check_phase("memory reset");
     end
     if (first_cycle_due == 0) fail("no read burst waited through a memory-side reset");
-    if (taken_at_reset == 0) fail("no request was taken at the first edge of a memory-side reset");
+
+    // Memory-side reset from idle, with a request of every client offered in the cycle
+    // before its first edge. The queues are empty, so every client's request is taken at
+    // that edge and is answered as a bus error. Later requests wait for release.
+    begin
+      int taken_before;
+      taken_before = taken_at_reset;
+      new_windows(1'b0);
+      bus_hold = 50;
+      burst_at_bus_reset = 1'b1;
+      $display("tb_dma: memory-side reset for %0d cycles at cycle %0d from idle", bus_hold,
+               cycle);
+      start_traffic(20, 20);
+      wait_drained("memory reset", 1000000);
+      check_phase("memory reset");
+      if (taken_at_reset - taken_before != PORTS) begin
+        fail($sformatf("%0d of %0d idle clients had a request taken at the first edge",
+                       taken_at_reset - taken_before, PORTS));
+      end
+    end
     if (flush_beats == 0 || flush_writes == 0) begin
       fail($sformatf("memory-side reset answered %0d read beats and %0d writes", flush_beats,
                      flush_writes));
