@@ -5,8 +5,9 @@
 // so it needs no data buffer and keeps its place in the beat order. A memory-side
 // reset plays out the rest of every burst we hold as bus error beats, oldest first,
 // and new requests wait until that is done. A request taken at the first edge of the
-// reset is one of those we hold, because req_ready comes from registers only. A burst of a tenant in reset is never
-// issued. It waits at the head like a denied burst and plays out bus error beats.
+// reset is one of those we hold, because req_ready comes from registers only. A burst
+// of a tenant in reset is never issued. It waits at the head like a denied burst and
+// plays out bus error beats.
 module bnp_dma_rdport
   import bnp_pkg::*;
 #(
