@@ -36,11 +36,12 @@ against the last runs.
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
      - 8 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane, dma_wfeed
-       and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a worst hold WNS
+       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane and
+       dma_wfeed, with a worst setup WNS of +319.1 ps (sched, WC), a worst hold WNS
        of +5.2 ps (job_fetch, BC), and no router DRC violation or unrouted net. wdec
-       missed hold at BC by 6.8 ps in its first attempt. cell and dma are not routed
-       under this model.
+       missed hold at BC by 6.8 ps in its first attempt. dma_wrport was routed with
+       every check met on the RTL before the DMA unit's ``req_ready`` was taken from
+       registers. cell and dma are not routed under this model.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -316,17 +317,21 @@ corners. An abstract written before the block's clock tree would carry the clock
 every flop on its clock port (643 fF on the lane), so only one written after routing is
 fit for a parent's clock tree.
 
-The write port's ``req_ready`` follows ``flush_start`` within the cycle, because a
-memory-side reset must hold new requests back from its first edge (Besra-NPU interface,
-Memory-side reset). It is the only path left from an input of ``dma_wrport`` to one of
-its outputs, one gate from a reset-derived input, and no layout of the DMA unit has
-timed it yet.
+Every client ``req_ready`` of the DMA unit comes from registers only. It used to follow
+the memory-side reset within the cycle, so that no request was taken at the first edge
+of the reset. In the parent's placement that path ran from the ``rst_n`` and
+``axi_rst_n`` inputs through the flush logic and the write port block to the client
+outputs, and took 1,161 ps against the 1,000 ps that the input and output delays leave
+(``cpl_wr.req_ready`` 160.7 ps short at WC, 103.6 ps after repair). A request taken at
+the first edge is now answered as a bus error with the others from before the reset
+(Besra-NPU interface, Memory-side reset).
 
 Results
 =======
 
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the current RTL. A unit is routed when
+against the clock at the unit's own flops, on the current RTL but for dma_wrport, as
+its row says. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
@@ -469,7 +474,9 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
    * - dma_wrport
      - 13,637, 44
      - 1,312
-     - block of dma, routed, every check met, with its RAMs placed by hand. Two earlier
+     - block of dma, routed, every check met, with its RAMs placed by hand, on the RTL
+       before ``req_ready`` was taken from registers, so it is to be laid out again.
+       Two earlier
        floorplans with the RAMs placed by the macro placer (35% utilization with the
        pins kept off the die edges in front of the RAMs, and 25%) failed global routing
        on congestion over and between the RAMs (overflow 19,399 at 35%).
@@ -479,6 +486,6 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      - 6 of 64 x 256
      - 36 min, 6.8 GB
 
-Eight of the eleven units and the three blocks of act and dma are routed with every
-check met, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
+Eight of the eleven units and two of the three blocks of act and dma are routed with
+every check met on the current RTL, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
 RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
