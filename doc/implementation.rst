@@ -39,7 +39,7 @@ against the last runs.
        state, mac, host_if, sched, job_fetch, act), and the blocks act_lane and
        dma_wfeed, with a worst setup WNS of +319.1 ps (sched, WC), a worst hold WNS
        of +5.2 ps (job_fetch, BC), and no router DRC violation or unrouted net. wdec
-       missed hold at BC by 6.8 ps in its first attempt. dma_wrport was routed with
+       missed hold at BC after two attempts, best -6.8 ps. dma_wrport was routed with
        every check met on the RTL before the DMA unit's ``req_ready`` was taken from
        registers. cell and dma are not routed under this model.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -228,6 +228,9 @@ router cannot fit new buffers into finished wiring, so when the repair adds any,
 signal wiring is removed and the unit is routed again, global and detailed, with the
 buffers placed. That about doubles the time of detailed routing for such a unit.
 ``syn/report --pnr`` prints the hold slack that the step found and the buffers it added.
+It met hold in the job fetcher, but not in the weight decoder, where the routing again
+also moved the clock wires to a RAM and left another data pin short. Keeping the clock
+nets' routed wires through the second routing has not been tried.
 
 Blocks of act and dma
 ---------------------
@@ -417,14 +420,17 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
    * - wdec
      - 27,510, 372
      - 2,081
-     - first attempt routed with no router DRC violation and no unrouted net, but hold
-       6.8 ps short at BC (a flop into a bias RAM's data input). The second attempt,
-       with the hold repair on the routed wires, has not finished.
-     - +219.4 / +976.2
-     - +55.5 / -6.8
-     -
-     -
-     - 57 min, 14.8 GB
+     - missed after two attempts, best hold -6.8 ps at BC. Both routed with no router
+       DRC violation and no unrouted net. The first left a beat register into a RAM's
+       data input 6.8 ps short at BC. In the second the hold repair on the routed wires
+       added 81 buffers for -9.8 ps, and the routing again, clock nets included, then
+       left the same kind of path 9.2 ps short, behind a clock leaf buffer at the end of
+       a 43 ps wire.
+     - +219.4 / +976.2 (first), +226.9 / +985.0 (second)
+     - +55.5 / -6.8 (first), +57.6 / -9.2 (second)
+     - 13,144, 36%
+     - 16 of 128 x 64, 2 of 64 x 256
+     - 57 min, 14.8 GB (first), 55 min, 15.5 GB, routed twice (second)
    * - cell
      - 34,767
      - 1,018
