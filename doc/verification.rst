@@ -1337,7 +1337,8 @@ Tests, proofs and CI
        (Requirements, Verification and sign-off)
      - ``make elab``
    * - line and branch coverage per unit, ``make test`` suite merged
-     - every unit at 100% of lines and at least 95.5% of branches (sched lowest), 128 of
+     - every unit at 100% of lines but state (156 of 158, the two lines of a dropped state
+       write's skip), and at least 95.5% of branches (sched lowest), 128 of
        128 bins hit, 3 unreachable ``default`` arms excluded, each with its reason
      - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
        plan's cover points (Requirements, Verification and sign-off)
