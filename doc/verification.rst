@@ -1100,8 +1100,8 @@ later ones take the design's files from the cache, and then the rows of the slow
 tests first.
 
 In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
-the whole table took 1,305 s. All 67 rows passed (61 killed, 5 proved equivalent and 1
-waived), with 2,678 of 4,508 compiles served from the cache.
+the whole table took 1,197 s. All 67 rows passed (61 killed, 5 proved equivalent and 1
+waived), with 2,641 of 4,522 compiles served from the cache.
 
 Results
 =======
@@ -1370,11 +1370,11 @@ Tests, proofs and CI
        sign-off)
      - ``make gate``
    * - CI time
-     - 2,993 s (50 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
+     - 2,793 s (47 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
        an empty compiler cache, on two cores while layout runs used the others. It
        installed ccache, and lint and elaboration took under a minute. The coverage run
-       took 1,631 s with the proofs beside it (14 proved, 6 covers reached), and the
-       mutation table 1,305 s.
+       took 1,544 s with the proofs beside it (14 proved, 6 covers reached), and the
+       mutation table 1,197 s.
      - at most 90 minutes on two cores, and the requirements aim at about half an hour,
        with coverage, formal and mutants added to lint, test and elab (Requirements,
        Verification and sign-off)
