@@ -36,12 +36,11 @@ against the last runs.
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
      - 8 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane and
-       dma_wfeed, with a worst setup WNS of +319.1 ps (sched, WC), a worst hold WNS
-       of +5.2 ps (job_fetch, BC), and no router DRC violation or unrouted net. wdec
-       missed hold at BC after two attempts, best -6.8 ps. dma_wrport was routed with
-       every check met on the RTL before the DMA unit's ``req_ready`` was taken from
-       registers. cell and dma are not routed under this model.
+       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane,
+       dma_wfeed and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a
+       worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
+       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. cell and
+       dma are not routed under this model.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -261,7 +260,7 @@ parent as macros.
      - dma
      - 2
      - ``bnp_dma_wrport``
-     - 13,637 after synthesis, and 6 RAM macros of 64 x 256
+     - 12,937 after synthesis, and 6 RAM macros of 64 x 256
 
 After its last stage, ``make pnr-BLOCK`` also writes the block's abstract with the
 flow's ``generate_abstract`` step. It is a LEF view and a timing model for each of WC and
@@ -333,8 +332,7 @@ Results
 =======
 
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the current RTL but for dma_wrport, as
-its row says. A unit is routed when
+against the clock at the unit's own flops, on the current RTL. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
@@ -478,20 +476,18 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      -
      - 27 min, 8.7 GB
    * - dma_wrport
-     - 13,637, 44
+     - 12,937, 77
      - 1,312
-     - block of dma, routed, every check met, with its RAMs placed by hand, on the RTL
-       before ``req_ready`` was taken from registers, so it is to be laid out again.
-       Two earlier
+     - block of dma, routed, every check met, with its RAMs placed by hand. Two earlier
        floorplans with the RAMs placed by the macro placer (35% utilization with the
        pins kept off the die edges in front of the RAMs, and 25%) failed global routing
        on congestion over and between the RAMs (overflow 19,399 at 35%).
-     - +741.6 / +865.9
-     - +96.4 / +15.2
-     - 11,301, 61%
+     - +803.2 / +1,263.6
+     - +96.0 / +17.1
+     - 11,284, 61%
      - 6 of 64 x 256
-     - 36 min, 6.8 GB
+     - 21 min, 6.6 GB
 
-Eight of the eleven units and two of the three blocks of act and dma are routed with
+Eight of the eleven units and the three blocks of act and dma are routed with
 every check met on the current RTL, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
 RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
