@@ -5,6 +5,7 @@ module tb_state;
   localparam int WATCHDOG = 4_000_000;
   localparam int MAX_STEPS = 1024;
   localparam int BEAT_STREAMS = (STREAMS < 32) ? STREAMS : 32;
+  localparam int SKIP_CELLS = 32;
 
   typedef struct {
     int id;
@@ -109,6 +110,8 @@ module tb_state;
   bit gappy_steps;
   bit big_steps;
   bit take_kills;
+  bit skip_steps;
+  bit wr_hold;
 
   // Scoreboard
   step_t steps[MAX_STEPS];
@@ -127,6 +130,15 @@ module tb_state;
   int failed_steps;
   int take_kills_seen;
   int taken_step[longint];
+
+  // Dropped-run case: the request presented while the write port was held, and what
+  // went out of the killed step after its kill
+  int skip_step;
+  bit held_seen;
+  longint held_addr;
+  int held_beats;
+  int skip_late_reqs;
+  int skip_records;
 
   function automatic logic [15:0] cell_value(longint c_addr, int cell_no, int s);
     longint a;
@@ -294,7 +306,7 @@ module tb_state;
   endtask
 
   always @(posedge clk) begin
-    st_wr.req_ready  <= ($urandom_range(99) < ready_pct);
+    st_wr.req_ready  <= ($urandom_range(99) < ready_pct) && !wr_hold;
     st_wr.data_ready <= ($urandom_range(99) < ready_pct);
     st_wr.resp_valid <= 1'b0;
     st_wr.resp_err   <= DE_OK;
@@ -320,11 +332,29 @@ module tb_state;
             fail("write request over 16 beats or unaligned");
           end
           check_request(id, r.addr, r.beats);
+          if (id == skip_step) begin
+            skip_late_reqs++;
+            if (steps[id].killed < 0) begin
+              fail("test bug: write of the dropped-run step before its kill");
+            end else if (!held_seen || r.addr != held_addr || r.beats != held_beats) begin
+              fail($sformatf(
+                   "step %0d killed behind a held port wrote %0d beats at %h", id, r.beats, r.addr
+                   ));
+            end
+          end
           if (steps[id].killed >= 0 && cycle > steps[id].killed + 1) begin
             steps[id].late_writes++;
           end
           steps[id].writes_open++;
           wr_queue.push_back(r);
+        end
+      end
+      if (wr_hold && st_wr.req_valid && !held_seen) begin
+        held_seen  = 1;
+        held_addr  = longint'(st_wr.req.addr);
+        held_beats = int'(st_wr.req.beats_m1) + 1;
+        if (find_step(st_wr.req.tenant, st_wr.req.slot) != skip_step) begin
+          fail("request held at the port is not of the dropped-run step");
         end
       end
       if (st_wr.data_valid && st_wr.data_ready) begin
@@ -433,6 +463,13 @@ module tb_state;
       st.proj = 0;
       st.kill_at = -1;
     end
+    if (skip_steps) begin
+      st.ltype = LT_LSTM;
+      st.cells = SKIP_CELLS;
+      st.proj = 0;
+      st.gappy = 0;
+      st.kill_at = -1;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -506,6 +543,16 @@ module tb_state;
             end
           end else begin
             failed_steps++;
+          end
+          if (id == skip_step) begin
+            foreach (records[a]) begin
+              if (records[a].step_id == id && records[a].written) begin
+                skip_records++;
+                if (a < held_addr || a >= held_addr + 64 * held_beats) begin
+                  fail($sformatf("record %h of step %0d written after its kill", a, id));
+                end
+              end
+            end
           end
           forget_records(id);
           tag_busy[steps[id].tag] = 1'b0;
@@ -811,6 +858,79 @@ module tb_state;
     kill_pct = kill;
   endtask
 
+  // A recurrent step whose columns all enter while the write port is held is killed, so
+  // only the request already on the port may go out and its other runs must be skipped.
+  // A second step is posted behind it before the port opens. If the rings were not read
+  // past the skipped runs, its beats would carry the killed step's data.
+  task automatic dropped_runs();
+    longint limit;
+    int id;
+    set_knobs(70, 70, 4, 80, 0, 0, 0);
+    col_pct = 100;
+    skip_steps = 1;
+    wr_hold = 1;
+    held_seen = 0;
+    skip_late_reqs = 0;
+    skip_records = 0;
+    id = step_count;
+    skip_step = id;
+    sched_left = 1;
+    while (step_count == id) begin
+      @(posedge clk);
+    end
+
+    // Every column of the step taken, and its runs sealed behind the held port
+    limit = cycle + 20_000;
+    while (steps[id].records != 4 * SKIP_CELLS && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (steps[id].records != 4 * SKIP_CELLS) begin
+      fail($sformatf(
+           "test bug: %0d of %0d records of step %0d taken behind the held port",
+           steps[id].records,
+           4 * SKIP_CELLS,
+           id
+           ));
+    end
+    repeat (40) @(posedge clk);
+    if (!held_seen) begin
+      fail("no state write presented while the port was held");
+    end
+
+    // Kill, then the next step, then open the port
+    steps[id].kill_at = int'(cycle - steps[id].sent);
+    while (steps[id].killed < 0) begin
+      @(posedge clk);
+    end
+    sched_left = 1;
+    while (step_count == id + 1) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    wr_hold = 0;
+    run_steps(0);
+    skip_steps = 0;
+    col_pct = 60;
+
+    if (steps[id].done < 0 || steps[id+1].done < 0) begin
+      fail("dropped-run steps not reported");
+    end
+    if (skip_late_reqs > 1) begin
+      fail($sformatf("step %0d killed behind a held port sent %0d requests", id, skip_late_reqs));
+    end
+    if (skip_records != skip_late_reqs * held_beats) begin
+      fail($sformatf(
+           "step %0d killed behind a held port wrote %0d records, want %0d",
+           id,
+           skip_records,
+           skip_late_reqs * held_beats
+           ));
+    end
+    $display("step killed behind a held port: %0d request after the kill, %0d of %0d records out",
+             skip_late_reqs, skip_records, 4 * SKIP_CELLS);
+    skip_step = -1;
+  endtask
+
   longint big_start;
 
   initial begin
@@ -827,6 +947,9 @@ module tb_state;
     sink_pct = 70;
     gappy_steps = 0;
     big_steps = 0;
+    skip_steps = 0;
+    wr_hold = 0;
+    skip_step = -1;
     set_knobs(70, 70, 4, 80, 0, 0, 0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -886,6 +1009,9 @@ module tb_state;
     if (take_kills_seen != 12) begin
       fail($sformatf("%0d of 12 steps killed on intake reported aborted", take_kills_seen));
     end
+
+    // Runs of a killed step skipped behind a held write port
+    dropped_runs();
 
     if (ok_steps < 100 || aborted_steps == 0 || failed_steps < 4 || full_bursts < 50 ||
         chunks_checked < 1000) begin
