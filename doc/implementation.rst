@@ -35,12 +35,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - 8 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, act), and the blocks act_lane,
+     - 9 of 11 units routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched, job_fetch, cell, act), and the blocks act_lane,
        dma_wfeed and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a
        worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
-       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. cell and
-       dma are not routed under this model.
+       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. dma is
+       not routed under this model.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -430,15 +430,14 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      - 16 of 128 x 64, 2 of 64 x 256
      - 57 min, 14.8 GB (first), 55 min, 15.5 GB, routed twice (second)
    * - cell
-     - 34,767
+     - 34,767, 0
      - 1,018
-     - not detailed-routed. After global routing, setup +699.7 ps at WC on estimated
-       wires, area 4,303 um2.
+     - routed, every check met
+     - +765.4 / +1,270.4
+     - +88.2 / +18.6
+     - 4,303, 36%
      -
-     -
-     -
-     -
-     -
+     - 18 min, 9.6 GB
    * - act
      - 6,409 and 2 blocks (55,887 with the lanes), 121
      - 1,028
@@ -488,6 +487,6 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      - 6 of 64 x 256
      - 21 min, 6.6 GB
 
-Eight of the eleven units and the three blocks of act and dma are routed with
+Nine of the eleven units and the three blocks of act and dma are routed with
 every check met on the current RTL, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
 RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
