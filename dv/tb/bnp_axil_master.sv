@@ -213,6 +213,91 @@ module bnp_axil_master (
     busy = 0;
   endtask
 
+  // A write and a read open together. AW, W and AR go out after their own delays in cycles, so
+  // either of AW and W can lead and the read can come before, between or after them. The slave
+  // must answer in the order it accepted the two, where the write counts as accepted when both
+  // AW and W are, and must answer neither before it is accepted. Accepted in one cycle, they
+  // may be answered in either order. The cycles of acceptance come back in write_taken and
+  // read_taken, counted from the start of the access.
+  task automatic write_read(input logic [16:0] write_addr, input logic [31:0] write_data, input logic [3:0] strobe,
+                            input logic [16:0] read_addr, input int aw_delay, input int w_delay, input int ar_delay,
+                            output logic [1:0] write_resp, output logic [31:0] read_data,
+                            output logic [1:0] read_resp, output int write_taken, output int read_taken);
+    int b_delay;
+    int r_delay;
+    int aw_taken = -1;
+    int w_taken = -1;
+    int b_first = -1;
+    int r_first = -1;
+    bit b_done = 0;
+    bit r_done = 0;
+    int step = 0;
+    wait (!busy);
+    busy = 1;
+    b_delay = pick(backpressure_max);
+    r_delay = pick(backpressure_max);
+    write_taken = -1;
+    read_taken = -1;
+    write_open = 1;
+    read_open = 1;
+    sync(0);
+    while (!(b_done && r_done)) begin
+      if (aw_taken < 0 && step >= aw_delay) begin
+        awvalid = 1;
+        awaddr = write_addr;
+      end
+      if (w_taken < 0 && step >= w_delay) begin
+        wvalid = 1;
+        wdata = write_data;
+        wstrb = strobe;
+      end
+      if (read_taken < 0 && step >= ar_delay) begin
+        arvalid = 1;
+        araddr = read_addr;
+      end
+      if (!b_done && write_taken >= 0 && step >= write_taken + b_delay) bready = 1;
+      if (!r_done && read_taken >= 0 && step >= read_taken + r_delay) rready = 1;
+      @(posedge clk);
+      if (bvalid && b_first < 0) b_first = step;
+      if (rvalid && r_first < 0) r_first = step;
+      if (bvalid && !b_done && write_taken < 0) violation("B before its write was accepted");
+      if (rvalid && !r_done && read_taken < 0) violation("R before its read was accepted");
+      if (bvalid && bready) begin
+        b_done = 1;
+        write_resp = bresp;
+      end
+      if (rvalid && rready) begin
+        r_done = 1;
+        read_data = rdata;
+        read_resp = rresp;
+      end
+      if (awvalid && awready) aw_taken = step;
+      if (wvalid && wready) w_taken = step;
+      if (arvalid && arready) read_taken = step;
+      if (aw_taken >= 0 && w_taken >= 0 && write_taken < 0) write_taken = step;
+      @(negedge clk);
+      if (aw_taken >= 0) awvalid = 0;
+      if (w_taken >= 0) wvalid = 0;
+      if (read_taken >= 0) arvalid = 0;
+      if (b_done) bready = 0;
+      if (r_done) rready = 0;
+      if (++step > timeout) $fatal(1, "AXI4-Lite write to %h with read of %h not finished", write_addr, read_addr);
+    end
+    if (write_taken < read_taken && r_first < b_first) begin
+      violation($sformatf("read of %h accepted after the write to %h but answered first", read_addr, write_addr));
+    end
+    if (read_taken < write_taken && b_first < r_first) begin
+      violation($sformatf("write to %h accepted after the read of %h but answered first", write_addr, read_addr));
+    end
+    parked_time = $time;
+    write_open = 0;
+    read_open = 0;
+    writes++;
+    reads++;
+    last_write_cycle = cycle;
+    busy = 0;
+  endtask
+
   // Register access by header name, failing on any response but the expected one
   task automatic reg_write(input int unsigned addr, input logic [31:0] data, input logic [1:0] want = OKAY);
     logic [1:0] resp;

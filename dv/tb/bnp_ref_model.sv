@@ -59,6 +59,16 @@ package bnp_ref_pkg;
     int layers;
   } job_t;
 
+  // Bytes of a job that one AXI client reads or writes. Cell spans hold 128-byte cell records,
+  // every other span 64-byte column records or records that are not per stream.
+  typedef struct {
+    addr_t first;
+    longint bytes;
+    int client;
+    bit write;
+    bit cells;
+  } region_t;
+
   // Decoded matrix, row-major, k entries per row
   class bnp_matrix;
     int rows;
@@ -383,6 +393,70 @@ package bnp_ref_pkg;
       int per_group = k / lanes;
       int per_stream = streams / (streams < 16 ? streams : 16);
       return longint'(rows) * longint'(per_group > per_stream ? per_group : per_stream);
+    endfunction
+
+    function automatic void add_region(ref region_t regions[$], input addr_t first, input longint bytes,
+                                       input int client, input bit write = 0, input bit cells = 0);
+      region_t region;
+      region.first = first;
+      region.bytes = bytes;
+      region.client = client;
+      region.write = write;
+      region.cells = cells;
+      if (bytes > 0) regions.push_back(region);
+    endfunction
+
+    // Regions of the job at desc by AXI client, from the record layouts and the memory regions
+    // of a job. A job that fails validation gets its model header and layer descriptors only.
+    function automatic void job_regions(addr_t desc, ref region_t regions[$], output longint unsigned active);
+      job_t job = read_job(desc);
+      layer_t layers[$];
+      addr_t offset;
+      addr_t scratch;
+      addr_t out_base = 0;
+      int failing_layer;
+      active = job.active;
+      if (pointer_bad(job.model_ptr)) return;
+      job.magic = int'(image.read_le(job.model_ptr, 4));
+      job.layers = int'(image.read_le(job.model_ptr + 8, 1));
+      if (job.layers < 1 || job.layers > 8) begin
+        add_region(regions, job.model_ptr, 64, 0);
+        return;
+      end
+      add_region(regions, job.model_ptr, 64 + 128 * job.layers, 0);
+      for (int index = 0; index < job.layers; index++) begin
+        layers.push_back(read_layer(job.model_ptr + 64 + addr_t'(128 * index)));
+      end
+      if (validate(job, layers, failing_layer) != 0) return;
+
+      offset = job.state_ptr;
+      scratch = job.scratch_ptr;
+      foreach (layers[index]) begin
+        layer_t layer = layers[index];
+        int rows = layer.cells * gates(layer);
+        int recurrent = recurrent_width(layer);
+        int cell_count = cell_records(layer);
+        addr_t x_base = index == 0 ? job.input_ptr : out_base;
+
+        // Weights and biases
+        add_region(regions, layer.gate_wptr, weight_span(layer.gate_fmt, rows, layer.k_x + layer.k_h), 1);
+        add_region(regions, layer.gate_bptr, bias_span(rows), 2);
+        if (layer.kind == PLSTM) begin
+          add_region(regions, layer.proj_wptr, weight_span(layer.proj_fmt, layer.proj, layer.k_p), 1);
+          add_region(regions, layer.proj_bptr, bias_span(layer.proj), 2);
+        end
+
+        // Operands, state and outputs
+        out_base = index == layers.size() - 1 ? job.output_ptr : scratch;
+        add_region(regions, x_base, 64 * longint'(job.frames) * layer.width_in, 3);
+        add_region(regions, offset, 64 * recurrent, 3);
+        add_region(regions, offset, 64 * recurrent, 5, 1);
+        add_region(regions, offset + addr_t'(64 * recurrent), 128 * cell_count, 4, 0, 1);
+        add_region(regions, offset + addr_t'(64 * recurrent), 128 * cell_count, 5, 1, 1);
+        add_region(regions, out_base, 64 * longint'(job.frames) * output_width(layer), 5, 1);
+        offset += addr_t'(64 * (recurrent + 2 * cell_count));
+        scratch += addr_t'(64 * job.frames * output_width(layer));
+      end
     endfunction
 
     // Runs a job in place on the image and returns its completion record

@@ -578,6 +578,7 @@ endfunction
 // Loads <name>.mem and <name>.jobs from the run directory into the memory and the model
 task automatic load_case(string name);
   list = new;
+  clear_owners();
   if (mem.image.load({name, ".mem"}) <= 0 || list.load({name, ".jobs"}) <= 0) begin
     $fatal(1, "case %s could not be read", name);
   end
@@ -785,6 +786,7 @@ task automatic finish(string name);
            bursts_checked, windows_seen.size(), firewall_breaches, id_breaches);
   $display("%s: %0d tenant cycles with INT_ENABLE zero, %0d reads of STATUS.IDLE checked", name,
            masked_irq_cycles, idle_reads_checked);
+  report_clients(name);
   if (errors != 0) $fatal(1, "%0d checks failed", errors);
   $display("PASS %s", name);
   $finish;

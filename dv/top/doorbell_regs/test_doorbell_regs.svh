@@ -164,6 +164,84 @@ if (1) begin : doorbell_regs
     expect_reg(regs("TENANT_ENABLE"), 0, "TENANT_ENABLE after writes to holes");
   endtask
 
+  // A write and a read open together in every order of AW, W and AR, on the same register, on
+  // another register and on holes. A read accepted before the write reads the old value, one
+  // accepted after it the new value, and one accepted in the same cycle either.
+  task automatic check_overlap();
+    int delays[$] = '{0, 2, 4, 2, 0, 4, 3, 5, 0, 0, 4, 2, 4, 0, 2, 0, 0, 0, 0, 2, 2, 1, 0, 3};
+    rw_reg_t targets[$];
+    int unsigned hole = regs("TENANT_PAGE", 3) + 32'h034;
+    longint violations = lite.protocol_errors;
+    logic [31:0] other;
+    int reads_first = 0;
+    int reads_last = 0;
+    int reads_with = 0;
+    foreach (rw_regs[index]) begin
+      if (rw_regs[index].name inside {"QUANTUM", "WEIGHT[5]", "BUCKET_DEPTH[2]", "WIN_BASE_LO[3][1]", "CRING_SIZE of 9"}) begin
+        targets.push_back(rw_regs[index]);
+      end
+    end
+    check(targets.size() == 5, $sformatf("%0d registers for the overlapped accesses", targets.size()));
+    read_tenant(0, "DRING_SIZE", other);
+
+    foreach (targets[target]) begin
+      logic [31:0] now = targets[target].reset_value;
+      for (int order = 0; order < delays.size() / 3; order++) begin
+        logic [31:0] pattern = 32'(stimulus.next());
+        logic [31:0] next = (pattern & targets[target].mask) | (targets[target].reset_value & ~targets[target].mask);
+        logic [31:0] value;
+        logic [1:0] write_resp;
+        logic [1:0] read_resp;
+        int write_taken;
+        int read_taken;
+        string what = $sformatf("%s with AW, W, AR after %0d, %0d, %0d", targets[target].name, delays[3*order],
+                                delays[3*order+1], delays[3*order+2]);
+
+        // Same register
+        lite.write_read(17'(targets[target].addr), pattern, 4'hF, 17'(targets[target].addr), delays[3*order],
+                        delays[3*order+1], delays[3*order+2], write_resp, value, read_resp, write_taken, read_taken);
+        check(write_resp == 0 && read_resp == 0, $sformatf("%s: responses %0d and %0d", what, write_resp, read_resp));
+        if (read_taken < write_taken) begin
+          reads_first++;
+          check(value == now, $sformatf("%s: read first reads %h, expected %h", what, value, now));
+        end else if (read_taken > write_taken) begin
+          reads_last++;
+          check(value == next, $sformatf("%s: read last reads %h, expected %h", what, value, next));
+        end else begin
+          reads_with++;
+          check(value == now || value == next, $sformatf("%s: read with the write reads %h, expected %h or %h", what,
+                                                         value, now, next));
+        end
+        now = next;
+
+        // Another register, then a hole on either side
+        lite.write_read(17'(targets[target].addr), ~pattern, 4'hF, 17'(tenant_reg(0, "DRING_SIZE")), delays[3*order+2],
+                        delays[3*order], delays[3*order+1], write_resp, value, read_resp, write_taken, read_taken);
+        check(write_resp == 0 && read_resp == 0 && value == other,
+              $sformatf("%s, read of DRING_SIZE of 0: responses %0d and %0d, read %h", what, write_resp, read_resp, value));
+        now = (~pattern & targets[target].mask) | (targets[target].reset_value & ~targets[target].mask);
+        lite.write_read(17'(hole), pattern, 4'hF, 17'(targets[target].addr), delays[3*order+1], delays[3*order+2],
+                        delays[3*order], write_resp, value, read_resp, write_taken, read_taken);
+        check(write_resp == 2'b10 && read_resp == 0 && value == now,
+              $sformatf("%s, write to a hole: responses %0d and %0d, read %h, expected SLVERR, OKAY and %h", what,
+                        write_resp, read_resp, value, now));
+        lite.write_read(17'(targets[target].addr), pattern, 4'hF, 17'(hole), delays[3*order], delays[3*order+1],
+                        delays[3*order+2], write_resp, value, read_resp, write_taken, read_taken);
+        check(write_resp == 0 && read_resp == 2'b10 && value == 0,
+              $sformatf("%s, read of a hole: responses %0d and %0d, read %h, expected OKAY, SLVERR and 0", what,
+                        write_resp, read_resp, value));
+        now = next;
+      end
+      write_ok(targets[target].addr, targets[target].reset_value, targets[target].name);
+    end
+    check(lite.protocol_errors == violations, $sformatf("%0d responses of overlapped accesses out of order",
+                                                        lite.protocol_errors - violations));
+    check(reads_first != 0 && reads_last != 0,
+          $sformatf("overlapped accesses: %0d reads taken before the write and %0d after", reads_first, reads_last));
+    $display("doorbell_regs: overlapped accesses with %0d reads taken before, %0d after and %0d with the write",
+             reads_first, reads_last, reads_with);
+  endtask
+
   task automatic expect_errors(logic [31:0] err_status, longint errors_count, string what);
     logic [31:0] value;
     read_tenant(TENANT, "ERR_STATUS", value);
@@ -226,6 +304,7 @@ if (1) begin : doorbell_regs
     check_identity();
     check_map();
     check_unmapped();
+    check_overlap();
 
     // Still idle a quiet period later
     wait_cycles(4200);
