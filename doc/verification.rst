@@ -39,7 +39,11 @@ it at run time.
        data and random back-pressure on the responses. Every write carries the
        response it expects (OKAY unless the test asks for SLVERR), and any other
        response fails the test. It also checks the slave's response rules (payload
-       held until ready, no response without a request, none during reset).
+       held until ready, no response without a request, none during reset). One
+       access at a time is the default, and ``write_read`` opens a write and a read
+       together, with AW, W and AR each sent after its own delay. The slave must then
+       answer the two in the order it accepted them (a write counts as accepted with
+       both AW and W) and neither before it is accepted.
    * - AXI4 memory
      - ``bnp_axi_mem``
      - A sparse memory image behind a 512-bit slave. Each burst gets a random latency
@@ -91,6 +95,24 @@ compare and the records. Read IDs must be 0 to 4 and write IDs 5 or 6. A tenant'
 returns IDLE must have seen the master quiet for at least one cycle during the read.
 At the end each test prints how many bursts, window settings, masked cycles and IDLE
 reads these checks saw.
+
+Every burst must also carry the ID of the client that owns the lines it touches. When a
+doorbell is written, the bench takes the tenant's descriptor ring (ID 0 for reads) and
+completion ring (ID 6 for writes, taken again at every ``CRING_SIZE`` write) from the
+register writes it has seen, and parses every
+descriptor on the ring with the reference model's own parser. A job's model header and
+layer descriptors belong to ID 0. A job that passes validation adds its weight groups
+(ID 1), bias arrays (ID 2), input frames and h records (ID 3 for reads), cell records
+(ID 4 for reads) and its state and outputs (ID 5 for writes). Each line keeps the union
+of its clients since the case was loaded, and a beat on a line that has owners but not
+the burst's ID fails the test. Beats on lines that nothing owns are only counted,
+because the bench cannot say which client should touch them. The same parse gives each
+line of state or output the bytes of the streams in the active masks of the jobs that
+write it, and a write beat that strobes any other byte fails, since streams outside
+``active_mask`` are never written. With several jobs on one line the union of their
+masks is allowed, so a job that writes a stream that only another job on the same stream
+group has active is not caught here. Each test prints the bursts and write beats checked
+and the beats on lines of no client.
 
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice. The memory model, the register port
@@ -307,7 +329,10 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
    * - ``doorbell_regs``
      - the register map, doorbell and consumer checks, interrupts and counters. On a
        wrapped completion ring it waits for all three records and checks that
-       ``CRING_CONS`` moves from 3 to 2 with the producer at 2 and no error.
+       ``CRING_CONS`` moves from 3 to 2 with the producer at 2 and no error. A write
+       and a read open together, in 8 orders of AW, W and AR on five registers, read
+       the old value when the read is accepted first and the new one when it is
+       accepted last, on the same register, another one and the holes (SLVERR).
    * - ``desc_fields``
      - one invalid job for each field code of the validation table, then a clean job,
        with the error and job counters

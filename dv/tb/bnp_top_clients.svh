@@ -106,14 +106,17 @@ function automatic void own_job(addr_t desc);
   end
 endfunction
 
+function automatic void own_completions(int tenant);
+  addr_t cring = {24'h0, ring_regs[tenant][4][7:0], ring_regs[tenant][3][31:6], 6'h00};
+  own_lines(cring, 16 * int'(ring_regs[tenant][5][15:0]), COMPLETION_ID, 1);
+endfunction
+
 // A doorbell makes the tenant's rings and every job on its descriptor ring known
 function automatic void own_rings(int tenant);
   addr_t dring = {24'h0, ring_regs[tenant][1][7:0], ring_regs[tenant][0][31:6], 6'h00};
-  addr_t cring = {24'h0, ring_regs[tenant][4][7:0], ring_regs[tenant][3][31:6], 6'h00};
   int dring_size = int'(ring_regs[tenant][2][15:0]);
-  int cring_size = int'(ring_regs[tenant][5][15:0]);
   own_lines(dring, 64 * dring_size, 0, 0);
-  own_lines(cring, 16 * cring_size, COMPLETION_ID, 1);
+  own_completions(tenant);
   for (int slot = 0; slot < dring_size; slot++) own_job(dring + addr_t'(64 * slot));
 endfunction
 
@@ -122,6 +125,8 @@ function automatic void ring_write(logic [16:0] addr, logic [31:0] data, logic [
   int index = ring_reg_index(addr, tenant);
   if (index >= 0) begin
     for (int lane = 0; lane < 4; lane++) if (strobe[lane]) ring_regs[tenant][index][8*lane+:8] = data[8*lane+:8];
+    // A completion ring resized after its doorbell still takes the records of the jobs posted
+    if (index == 5) own_completions(tenant);
     return;
   end
   for (tenant = 0; tenant < 16; tenant++) if (addr == 17'(tenant_reg(tenant, "DRING_TAIL"))) own_rings(tenant);

@@ -80,6 +80,7 @@ task automatic run_formats();
   read_names("formats.list");
   foreach (names[index]) run_one(names[index]);
   $display("%0d of %0d cases passed", names.size() - failed.size(), names.size());
+  report_clients(TEST_NAME);
   if (failed.size() != 0) $fatal(1, "failed cases: %p", failed);
   $display("PASS %s", TEST_NAME);
   $finish;
