@@ -172,7 +172,6 @@ if (1) begin : doorbell_regs
     rw_reg_t targets[$];
     int unsigned hole = regs("TENANT_PAGE", 3) + 32'h034;
     longint violations = lite.protocol_errors;
-    logic [31:0] other;
     int reads_first = 0;
     int reads_last = 0;
     int reads_with = 0;
@@ -182,7 +181,6 @@ if (1) begin : doorbell_regs
       end
     end
     check(targets.size() == 5, $sformatf("%0d registers for the overlapped accesses", targets.size()));
-    read_tenant(0, "DRING_SIZE", other);
 
     foreach (targets[target]) begin
       logic [31:0] now = targets[target].reset_value;
@@ -215,10 +213,10 @@ if (1) begin : doorbell_regs
         now = next;
 
         // Another register, then a hole on either side
-        lite.write_read(17'(targets[target].addr), ~pattern, 4'hF, 17'(tenant_reg(0, "DRING_SIZE")), delays[3*order+2],
+        lite.write_read(17'(targets[target].addr), ~pattern, 4'hF, 17'(regs("ID")), delays[3*order+2],
                         delays[3*order], delays[3*order+1], write_resp, value, read_resp, write_taken, read_taken);
-        check(write_resp == 0 && read_resp == 0 && value == other,
-              $sformatf("%s, read of DRING_SIZE of 0: responses %0d and %0d, read %h", what, write_resp, read_resp, value));
+        check(write_resp == 0 && read_resp == 0 && value == regs("ID_VALUE"),
+              $sformatf("%s, read of ID: responses %0d and %0d, read %h", what, write_resp, read_resp, value));
         now = (~pattern & targets[target].mask) | (targets[target].reset_value & ~targets[target].mask);
         lite.write_read(17'(hole), pattern, 4'hF, 17'(targets[target].addr), delays[3*order+1], delays[3*order+2],
                         delays[3*order], write_resp, value, read_resp, write_taken, read_taken);
