@@ -133,10 +133,11 @@ Global page
      - block identification ("BNPU" in little-endian bytes)
    * - 0x004
      - ``CONFIG``
-     - 7:0 lanes, 15:8 streams, 23:16 tenants, 31:24 version
+     - 7:0 lanes, 15:8 streams, 23:16 tenants, 27:24 minor release, 31:28 major
+       release
      - RO
-     - build values, version 1
-     - build parameters
+     - build values, release 1.0 (major 0x1, minor 0x0)
+     - build parameters and the release of the block
    * - 0x008
      - ``STATUS``
      - 0 ``IDLE``, 1 ``QUIET``, 2 ``WAIT_OVERRUN``

@@ -166,7 +166,7 @@ module bnp_host_regs
     exec_rdata = '0;
     case (exec_reg)
       R_ID: exec_rdata = BLOCK_ID;
-      R_CONFIG: exec_rdata = {BLOCK_VERSION, 8'(TENANTS), 8'(STREAMS), 8'(LANES)};
+      R_CONFIG: exec_rdata = {RELEASE_MAJOR, RELEASE_MINOR, 8'(TENANTS), 8'(STREAMS), 8'(LANES)};
       R_STATUS: exec_rdata = {29'd0, wait_overrun, block_quiet, block_idle};
       R_QUANTUM: exec_rdata = 32'(quantum);
       R_ENABLE: exec_rdata = 32'(enable);

@@ -115,7 +115,8 @@ package bnp_pkg;
   localparam int CREC_BYTES = 128;
   localparam logic [31:0] MODEL_MAGIC = 32'h4D50_4E42;
   localparam logic [31:0] BLOCK_ID = 32'h5550_4E42;
-  localparam logic [7:0] BLOCK_VERSION = 8'h01;
+  localparam logic [3:0] RELEASE_MAJOR = 4'd1;
+  localparam logic [3:0] RELEASE_MINOR = 4'd0;
 
   // Enumerations
   typedef enum logic [1:0] {

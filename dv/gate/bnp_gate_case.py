@@ -16,6 +16,9 @@ STATUS_IDLE = 1 << 0
 ID = 0x000
 ID_VALUE = 0x5550_4E42
 CONFIG = 0x004
+CONFIG_STREAMS_SHIFT, CONFIG_TENANTS_SHIFT, CONFIG_MINOR_SHIFT, CONFIG_MAJOR_SHIFT = 8, 16, 24, 28
+TENANTS = 16
+RELEASE_MAJOR, RELEASE_MINOR = 1, 0
 WEIGHT = 0x040
 WIN_BASE_LO, WIN_BASE_HI, WIN_LIMIT_LO, WIN_LIMIT_HI = 0x100, 0x104, 0x108, 0x10C
 WIN_READ_EN, WIN_WRITE_EN = 1 << 16, 1 << 17
@@ -133,7 +136,8 @@ def main():
     tenant_page = page(TENANT)
     charge = FRAMES * sum(step_charge(layer, case.lanes, case.streams) for layer in layers)
     script.read(ID, ID_VALUE)
-    script.read(CONFIG, (1 << 24) | (16 << 16) | (case.streams << 8) | case.lanes)
+    script.read(CONFIG, (RELEASE_MAJOR << CONFIG_MAJOR_SHIFT) | (RELEASE_MINOR << CONFIG_MINOR_SHIFT)
+                | (TENANTS << CONFIG_TENANTS_SHIFT) | (case.streams << CONFIG_STREAMS_SHIFT) | case.lanes)
     script.read(STATUS, STATUS_IDLE)
     window = WIN_BASE_LO + 64 * TENANT
     script.write(window, info["base"] & 0xFFFFFFC0)

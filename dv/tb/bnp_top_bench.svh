@@ -589,12 +589,27 @@ task automatic load_case(string name);
   foreach (list.tenants[index]) skip_ranges.push_back(completion_ring(list.tenants[index]));
 endtask
 
+// CONFIG of this build, from the register header's fields and release
+function automatic logic [31:0] config_value();
+  return (regs("RELEASE_MAJOR") << regs("CONFIG_MAJOR_SHIFT")) |
+      (regs("RELEASE_MINOR") << regs("CONFIG_MINOR_SHIFT")) |
+      (regs("TENANTS") << regs("CONFIG_TENANTS_SHIFT")) |
+      (STREAMS << regs("CONFIG_STREAMS_SHIFT")) |
+      (LANES << regs("CONFIG_LANES_SHIFT"));
+endfunction
+
 task automatic check_identity();
   logic [31:0] value;
   lite.reg_read(regs("ID"), value);
   check(value == regs("ID_VALUE"), $sformatf("ID reads %h", value));
   lite.reg_read(regs("CONFIG"), value);
-  check(value == {8'd1, 8'd16, 8'(STREAMS), 8'(LANES)}, $sformatf("CONFIG reads %h", value));
+  check(value == config_value(), $sformatf("CONFIG reads %h, expected %h", value, config_value()));
+  check(((value & regs("CONFIG_MAJOR_MASK")) >> regs("CONFIG_MAJOR_SHIFT")) == regs("RELEASE_MAJOR") &&
+      ((value & regs("CONFIG_MINOR_MASK")) >> regs("CONFIG_MINOR_SHIFT")) == regs("RELEASE_MINOR") &&
+      ((value & regs("CONFIG_TENANTS_MASK")) >> regs("CONFIG_TENANTS_SHIFT")) == regs("TENANTS") &&
+      ((value & regs("CONFIG_STREAMS_MASK")) >> regs("CONFIG_STREAMS_SHIFT")) == STREAMS &&
+      ((value & regs("CONFIG_LANES_MASK")) >> regs("CONFIG_LANES_SHIFT")) == LANES,
+      $sformatf("CONFIG %h does not decode with the header's field masks", value));
 endtask
 
 // One window over the tenant's space, weight, rings and interrupt enables

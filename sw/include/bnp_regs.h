@@ -13,11 +13,24 @@
 #define BNP_ID 0x000u
 #define BNP_ID_VALUE 0x55504E42u
 #define BNP_CONFIG 0x004u
+#define BNP_CONFIG_LANES_SHIFT 0u
+#define BNP_CONFIG_LANES_MASK (0xFFu << 0)
+#define BNP_CONFIG_STREAMS_SHIFT 8u
+#define BNP_CONFIG_STREAMS_MASK (0xFFu << 8)
+#define BNP_CONFIG_TENANTS_SHIFT 16u
+#define BNP_CONFIG_TENANTS_MASK (0xFFu << 16)
+#define BNP_CONFIG_MINOR_SHIFT 24u
+#define BNP_CONFIG_MINOR_MASK (0xFu << 24)
+#define BNP_CONFIG_MAJOR_SHIFT 28u
+#define BNP_CONFIG_MAJOR_MASK (0xFu << 28)
+#define BNP_RELEASE_MAJOR 1u
+#define BNP_RELEASE_MINOR 0u
 #define BNP_STATUS 0x008u
 #define BNP_STATUS_IDLE (1u << 0)
 #define BNP_STATUS_QUIET (1u << 1)
 #define BNP_STATUS_WAIT_OVERRUN (1u << 2)
 #define BNP_QUANTUM 0x00Cu
+#define BNP_QUANTUM_MASK 0x00FFFFFFu
 #define BNP_QUANTUM_RESET 73728u
 #define BNP_CYCLES_LO 0x010u
 #define BNP_CYCLES_HI 0x014u
@@ -29,8 +42,11 @@
 #define BNP_HALTED 0x02Cu
 #define BNP_IN_RESET 0x030u
 #define BNP_WEIGHT(t) (0x040u + 4u * (uint32_t)(t))
+#define BNP_WEIGHT_WEIGHT_MASK 0xFFu
 #define BNP_WEIGHT_RWEIGHT_SHIFT 16u
+#define BNP_WEIGHT_RWEIGHT_MASK (0xFFFFu << 16)
 #define BNP_BUCKET_RATE(t) (0x080u + 8u * (uint32_t)(t))
+#define BNP_BUCKET_RATE_MASK 0xFFFFu
 #define BNP_BUCKET_LIMIT_EN (1u << 31)
 #define BNP_BUCKET_DEPTH(t) (0x084u + 8u * (uint32_t)(t))
 #define BNP_WIN(t, w) (0x100u + 64u * (uint32_t)(t) + 16u * (uint32_t)(w))
@@ -38,8 +54,13 @@
 #define BNP_WIN_BASE_HI(t, w) (BNP_WIN(t, w) + 0x4u)
 #define BNP_WIN_LIMIT_LO(t, w) (BNP_WIN(t, w) + 0x8u)
 #define BNP_WIN_LIMIT_HI(t, w) (BNP_WIN(t, w) + 0xCu)
+#define BNP_WIN_LIMIT_LO_RESET 0x3Fu
 #define BNP_WIN_READ_EN (1u << 16)
 #define BNP_WIN_WRITE_EN (1u << 17)
+
+/* Window and ring base words, address bits 31:6 in the low word and 39:32 in the high */
+#define BNP_ADDR_LO_MASK 0xFFFFFFC0u
+#define BNP_ADDR_HI_MASK 0xFFu
 
 /* Tenant page, offsets from BNP_TENANT_PAGE(t) */
 #define BNP_DRING_BASE_LO 0x000u
@@ -52,6 +73,7 @@
 #define BNP_CRING_SIZE 0x028u
 #define BNP_CRING_PROD 0x02Cu
 #define BNP_CRING_CONS 0x030u
+#define BNP_RING_INDEX_MASK 0xFFFFu
 #define BNP_INT_STATUS 0x040u
 #define BNP_INT_ENABLE 0x044u
 #define BNP_INT_CPL (1u << 0)
@@ -63,11 +85,17 @@
 #define BNP_ERR_JOB_ERROR (1u << 3)
 #define BNP_ERR_CPL_WRITE (1u << 4)
 #define BNP_ARRAY_CYCLES_LO 0x050u
+#define BNP_ARRAY_CYCLES_HI 0x054u
 #define BNP_READ_BYTES_LO 0x058u
+#define BNP_READ_BYTES_HI 0x05Cu
 #define BNP_WRITE_BYTES_LO 0x060u
+#define BNP_WRITE_BYTES_HI 0x064u
 #define BNP_JOBS_LO 0x068u
+#define BNP_JOBS_HI 0x06Cu
 #define BNP_ERRORS_LO 0x070u
+#define BNP_ERRORS_HI 0x074u
 #define BNP_DENIALS_LO 0x078u
+#define BNP_DENIALS_HI 0x07Cu
 
 /* Record sizes in bytes */
 #define BNP_JOB_DESC_BYTES 64u
@@ -77,6 +105,14 @@
 #define BNP_COL_BYTES 64u
 #define BNP_CELL_BYTES 128u
 #define BNP_MODEL_MAGIC 0x4D504E42u
+
+/* Layer descriptor type_fmt byte and requantization shift */
+#define BNP_LAYER_TYPE_MASK 0x03u
+#define BNP_LAYER_GATE_FMT_SHIFT 4u
+#define BNP_LAYER_PROJ_FMT_SHIFT 5u
+#define BNP_LAYER_FC_ACT_SHIFT 6u
+#define BNP_LAYER_FC_ACT_MASK (0x3u << 6)
+#define BNP_RQ_SHIFT_MASK 0x3Fu
 
 enum bnp_layer_type { BNP_LSTM = 0, BNP_PLSTM = 1, BNP_GRU = 2, BNP_FC = 3 };
 enum bnp_wfmt { BNP_INT8 = 0, BNP_INT4 = 1 };

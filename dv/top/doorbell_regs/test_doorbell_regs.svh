@@ -12,6 +12,7 @@ if (1) begin : doorbell_regs
 
   rw_reg_t rw_regs[$];
   string counter_names[$] = '{"ARRAY_CYCLES_LO", "READ_BYTES_LO", "WRITE_BYTES_LO", "JOBS_LO", "ERRORS_LO", "DENIALS_LO"};
+  string counter_high_names[$] = '{"ARRAY_CYCLES_HI", "READ_BYTES_HI", "WRITE_BYTES_HI", "JOBS_HI", "ERRORS_HI", "DENIALS_HI"};
   longint release_cycle;
 
   function automatic void add_rw(int unsigned addr, logic [31:0] reset_value, logic [31:0] mask, string name);
@@ -72,7 +73,7 @@ if (1) begin : doorbell_regs
 
     read_only = '{regs("ID"), regs("CONFIG"), regs("DRAINED"), regs("HALTED"), regs("IN_RESET"), regs("RESET")};
     read_only_names = '{"ID", "CONFIG", "DRAINED", "HALTED", "IN_RESET", "RESET"};
-    read_only_values = '{regs("ID_VALUE"), {8'd1, 8'd16, 8'(STREAMS), 8'(LANES)}, 32'h0, 32'h0, 32'h0, 32'h0};
+    read_only_values = '{regs("ID_VALUE"), config_value(), 32'h0, 32'h0, 32'h0, 32'h0};
     for (int tenant = 0; tenant < 16; tenant++) begin
       read_only.push_back(tenant_reg(tenant, "DRING_HEAD"));
       read_only_names.push_back($sformatf("DRING_HEAD of %0d", tenant));
@@ -84,8 +85,8 @@ if (1) begin : doorbell_regs
         read_only.push_back(tenant_reg(tenant, counter_names[index]));
         read_only_names.push_back($sformatf("%s of %0d", counter_names[index], tenant));
         read_only_values.push_back(0);
-        read_only.push_back(tenant_reg(tenant, counter_names[index]) + 4);
-        read_only_names.push_back($sformatf("%s high of %0d", counter_names[index], tenant));
+        read_only.push_back(tenant_reg(tenant, counter_high_names[index]));
+        read_only_names.push_back($sformatf("%s of %0d", counter_high_names[index], tenant));
         read_only_values.push_back(0);
       end
       expect_reg(tenant_reg(tenant, "DRING_TAIL"), 0, $sformatf("DRING_TAIL of %0d reset", tenant));
