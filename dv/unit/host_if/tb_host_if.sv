@@ -6,6 +6,11 @@ module tb_host_if;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RESET_MASK_RANDOM = 32'hF000;
 
+  // Block release and tenant count of CONFIG in the register map
+  localparam logic [3:0] MAJOR_RELEASE = 4'd1;
+  localparam logic [3:0] MINOR_RELEASE = 4'd0;
+  localparam int MAP_TENANTS = 16;
+
   logic clk = 1'b0;
   always #1 clk = ~clk;
   logic rst_n;
@@ -198,7 +203,7 @@ module tb_host_if;
           return K_RO;
         end
         32'h004: begin
-          fixed = {8'd1, 8'd16, 8'(STREAMS), 8'(LANES)};
+          fixed = {MAJOR_RELEASE, MINOR_RELEASE, 8'(MAP_TENANTS), 8'(STREAMS), 8'(LANES)};
           return K_RO;
         end
         32'h008: return K_STATUS;
