@@ -119,6 +119,19 @@ export CORE_UTILIZATION = 60
 export CORE_ASPECT_RATIO = 1.3
 endif
 
+# The DMA unit's three blocks go in one column, the write ports with their pin-heavy
+# edges facing the feed between them, because the macro placer left those edges
+# against the die edge, where global routing could not clear the congestion.
+ifeq ($(BNP_UNIT),dma)
+export MACRO_PLACEMENT_TCL = $(BNP_ROOT)/syn/dma_macros.tcl
+# Rows stop 6 um from a block, so that its pin wires spread out clear of cells.
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
+# A core tall enough for the column with channels, and wide enough for the read ports.
+export CORE_UTILIZATION = 33
+export CORE_ASPECT_RATIO = 1.9
+endif
+
 # Timing repair
 # Hold is repaired to 10 ps above zero, because the repair sees estimated wires and the
 # routed ones can take a few picoseconds back: the job fetcher's first routing left
