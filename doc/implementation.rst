@@ -287,9 +287,23 @@ every run here comes from one config with two corners.
 
 A block routes on M2 to M5, and its power grid (``syn/pdn_block.tcl``) comes up on M5
 stripes. The parent's grid (``syn/pdn_parent.tcl``) runs M6 straps across the blocks
-and connects them to those stripes. The flow's macro placer places a parent's blocks
-with the same 2 um halo as the RAM macros, and the parent's die is sized at 35%
-utilization with the blocks counted at their full area.
+and connects them to those stripes. The flow's macro placer places the lanes of act
+with the same 2 um halo as the RAM macros, and that die is sized at 35% utilization
+with the blocks counted at their full area.
+
+The DMA unit's blocks are placed by hand (``syn/dma_macros.tcl``). The macro placer had
+put them in three corners of the die, one write port with its bottom edge against the
+die edge, and global routing had not cleared the congestion there after 25 extra
+iterations. That edge carries 912 of the write port's 1,312 pins (its write data in and
+its buffer data out to the feed) in a window 49 um wide. We stack the three blocks in
+one column in the middle of the core: the completion write port at the bottom, mirrored
+so that its bottom edge faces up, the feed above it and the state write port on top,
+with 40 um channels between them and the rest of the core height split above and below.
+The parent's cells and pins are placed by the flow around the column. A block sits on a
+grid of 1.728 um in x and 2.16 um in y, which keeps its M4 and M5 pins on the parent's
+tracks, and the rows stop 6 um from a block. The die is sized at 33% utilization with
+an aspect ratio of 1.9, which leaves the column about 30 um from the top and bottom die
+edges. Global routing then needed two extra iterations and left no overflow.
 
 The write port's six RAMs are placed by hand (``syn/wrport_macros.tcl``), not by the
 macro placer. A fakeram has all its pins on one short edge, with a signal on nearly
