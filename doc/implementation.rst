@@ -293,9 +293,9 @@ with the blocks counted at their full area.
 
 The DMA unit's blocks are placed by hand (``syn/dma_macros.tcl``). The macro placer had
 put them in three corners of the die, one write port with its bottom edge against the
-die edge, and global routing had not cleared the congestion there after 25 extra
-iterations. That edge carries 912 of the write port's 1,312 pins (its write data in and
-its buffer data out to the feed) in a window 49 um wide. We stack the three blocks in
+die edge, and global routing had not cleared the congestion there after more than 25
+extra iterations. That edge carries 1,013 of the write port's 1,312 pins, among them
+most of its write data in and its buffer data out to the feed, in a window 49 um wide. We stack the three blocks in
 one column in the middle of the core: the completion write port at the bottom, mirrored
 so that its bottom edge faces up, the feed above it and the state write port on top,
 with 40 um channels between them and the rest of the core height split above and below.
