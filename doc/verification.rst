@@ -337,6 +337,24 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
        count and the interrupt, nothing of the tenant is read for 3,000 cycles, and
        ``STATUS.IDLE`` clears after a valid doorbell and returns when its six jobs end
        bit-exact.
+   * - ``record_write``
+     - completion record writes of one tenant. Every record goes out after the B responses
+       of all its job's writes, a record whose B is held for 3,000 cycles leaves
+       ``CRING_PROD``, ``INT_STATUS`` and ``irq`` unchanged, and a memory-side reset with a
+       record's data in and its B held loses that record. The producer then moves exactly
+       once, ``CPL_WRITE`` sets, no record follows it and the next job uses the next slot.
+   * - ``reset_reservations``
+     - a tenant reset on a three-entry completion ring while both free entries are
+       reserved, first by two jobs in slots and then by a job in a slot and the next
+       descriptor read on the bus. After each reset two new jobs must both be taken while
+       their write responses are held, so no reservation outlives the reset, and they run
+       bit-exact. The descriptor read during the reset starts no job.
+   * - ``ignored_fields``
+     - nonzero bits in every field that the memory formats ignore: descriptor bits 63:56,
+       the model header's version, the reserved bits of each layer descriptor, bits 31:22
+       of every requantization pair, the unused group slots of a matrix's last beat (and
+       their INT4 end-of-row flags), and ``b_h`` of projection and FC rows. Both jobs,
+       with projected-LSTM, GRU, LSTM and FC layers in both formats, end bit-exact.
 
 Directed formats
 ----------------
