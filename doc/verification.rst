@@ -348,7 +348,8 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
        reserved, first by two jobs in slots and then by a job in a slot and the next
        descriptor read on the bus. After each reset two new jobs must both be taken while
        their write responses are held, so no reservation outlives the reset, and they run
-       bit-exact. The descriptor read during the reset starts no job.
+       bit-exact. The descriptor read during the reset starts no job, and writes of the
+       ring size and base during the reset answer SLVERR and change nothing.
    * - ``ignored_fields``
      - nonzero bits in every field that the memory formats ignore: descriptor bits 63:56,
        the model header's version, the reserved bits of each layer descriptor, bits 31:22

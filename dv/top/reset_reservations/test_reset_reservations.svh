@@ -42,7 +42,12 @@ if (1) begin : reset_reservations
   task automatic reset_subject(string what);
     logic [31:0] value;
     longint start;
+    int info = list.find_tenant(SUBJECT);
     lite.reg_write(regs("RESET"), 32'h1 << SUBJECT);
+
+    // The held responses keep the tenant in reset, so these writes must change nothing
+    expect_slverr_write(tenant_reg(SUBJECT, "CRING_SIZE"), RING + 4, what);
+    expect_slverr_write(tenant_reg(SUBJECT, "DRING_BASE_LO"), 32'h0000_1000, what);
     mem.ar_closed = 0;
     wait_cycles(200);
     mem.hold_writes = 0;
@@ -57,6 +62,7 @@ if (1) begin : reset_reservations
     expect_tenant(SUBJECT, "CRING_PROD", 0);
     expect_tenant(SUBJECT, "CRING_CONS", 0);
     expect_tenant(SUBJECT, "CRING_SIZE", RING);
+    expect_tenant(SUBJECT, "DRING_BASE_LO", 32'(list.tenants[info].dring) & 32'hFFFF_FFC0);
     tail[SUBJECT] = 0;
     consumed[SUBJECT] = 0;
     lite.reg_write(tenant_reg(SUBJECT, "INT_ENABLE"), regs("INT_CPL") | regs("INT_ERR"));
