@@ -659,8 +659,8 @@ The scheduler proofs write their traces to VCD through Yosys ``sim`` from the wi
 file (``vcd_sim``), because the solver's own VCD dump took over ten minutes per cover
 trace of that harness.
 
-The times below are from the last run of ``make formal-ci``, two tasks at a time on a
-shared machine.
+The times below are from the proofs of the last ``make ci`` run, one task at a time
+beside the coverage run, on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -670,64 +670,64 @@ shared machine.
      - time (s)
    * - ``sched_board_prove``
      - proved, k = 12
-     - 12
+     - 10
    * - ``sched_board_cover``
      - all three covers reached
-     - 117
+     - 70
    * - ``sched_wait_prove``
      - proved, k = 14
-     - 37
+     - 23
    * - ``sched_wait_cover``
      - all covers reached
-     - 64
+     - 39
    * - ``dma_window_prove``
      - proved, k = 4
-     - 223
+     - 155
    * - ``dma_window_cover``
      - both covers reached (steps 6 and 8)
-     - 11
+     - 9
    * - ``row_count_wdec``
      - proved, k = 1
-     - 43
+     - 38
    * - ``row_count_wdec_cover``
      - both covers reached (steps 9 and 16)
-     - 77
+     - 48
    * - ``row_count_mac``
      - proved, k = 1
-     - 12
+     - 9
    * - ``row_count_mac_queue``
      - proved, k = 1
-     - 14
+     - 11
    * - ``row_count_mac_slots``
      - proved, k = 1
-     - 215
+     - 153
    * - ``row_count_mac_final``
      - proved, k = 1
-     - 14
+     - 10
    * - ``row_count_mac_runs``
      - proved, k = 1
-     - 11
+     - 10
    * - ``row_count_mac_row_chain``
      - proved, k = 1
-     - 236
+     - 203
    * - ``row_count_mac_group_chain``
      - proved, k = 1
-     - 150
+     - 118
    * - ``row_count_mac_stages``
      - proved, k = 1
-     - 11
+     - 10
    * - ``row_count_mac_pipe``
      - proved, k = 1
-     - 12
+     - 8
    * - ``row_count_mac_cover``
      - both covers reached (steps 10 and 13)
-     - 36
+     - 29
    * - ``host_windows_prove``
      - proved, k = 4
-     - 46
+     - 27
    * - ``host_windows_cover``
      - all four covers reached (step 5)
-     - 16
+     - 12
 
 Coverage
 ========
@@ -1347,15 +1347,16 @@ Tests, proofs and CI
      - passed
      - each tested (Requirements, Verification)
      - ``make test-corner``, ``make test-reset_writes``
-   * - ``make test`` suite, 22 unit and 31 top-level tests
-     - 53 passed, none failed, in the instrumented build that ``make ci`` runs
+   * - ``make test`` suite, 22 unit and 34 top-level tests
+     - 56 passed, none failed, in the instrumented build that ``make ci`` runs
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make coverage``
    * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, 18 of
        them with a faulty tenant, 376 jobs
      - 53 passed, none failed, 2.2 million cycles in all, the longest seed 150,811
-       cycles (pnr seed 10)
+       cycles (pnr seed 10), before the release value of ``CONFIG`` and the bench's
+       checks of AXI IDs per client and of the write strobes of inactive streams
      - none stated
      - ``make regress``
    * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
@@ -1367,7 +1368,8 @@ Tests, proofs and CI
      - ``make regress`` in the four runs of Random test
    * - the 13 unit tests at full size and the three long top-level tests
      - 16 passed, none failed, in 485 s on two cores (121 s of them for the full-size
-       bench build)
+       bench build), before the release value of ``CONFIG`` and the bench's checks of
+       AXI IDs per client and of the write strobes of inactive streams
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds
@@ -1381,8 +1383,7 @@ Tests, proofs and CI
        (Requirements, Verification and sign-off)
      - ``make elab``
    * - line and branch coverage per unit, ``make test`` suite merged
-     - every unit at 100% of lines but state (156 of 158, the two lines of a dropped state
-       write's skip), and at least 95.5% of branches (sched lowest), 128 of
+     - every unit at 100% of lines, and at least 95.5% of branches (sched lowest), 128 of
        128 bins hit, 3 unreachable ``default`` arms excluded, each with its reason
      - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
        plan's cover points (Requirements, Verification and sign-off)

@@ -95,8 +95,8 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | figure | result | target | measured by |
 |---|---|---|---|
 | CI time on two cores | 47 minutes | at most 90 minutes, about half an hour aimed at | `.ci/run` |
-| `make test` suite | 53 of 53 passed | self-checking tests of the stated targets | `make coverage` |
-| coverage | every unit at 100% of lines but state (98.7%, two lines), and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
+| `make test` suite | 56 of 56 passed | self-checking tests of the stated targets | `make coverage` |
+| coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
 | proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make mutants` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
