@@ -1415,11 +1415,10 @@ Tests, proofs and CI
        sign-off)
      - ``make gate``
    * - CI time
-     - 2,793 s (47 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
-       an empty compiler cache, on two cores while layout runs used the others. It
-       installed ccache, and lint and elaboration took under a minute. The coverage run
-       took 1,544 s with the proofs beside it (14 proved, 6 covers reached), and the
-       mutation table 1,197 s.
+     - 2,754 s (46 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
+       an empty compiler cache, on two cores while a layout run used the others. Lint
+       and elaboration took under a minute. The coverage run took 1,501 s with the
+       proofs beside it (14 proved, 6 covers reached), and the mutation table 1,199 s.
      - at most 90 minutes on two cores, and the requirements aim at about half an hour,
        with coverage, formal and mutants added to lint, test and elab (Requirements,
        Verification and sign-off)

@@ -94,7 +94,7 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| CI time on two cores | 47 minutes | at most 90 minutes, about half an hour aimed at | `.ci/run` |
+| CI time on two cores | 46 minutes | at most 90 minutes, about half an hour aimed at | `.ci/run` |
 | `make test` suite | 56 of 56 passed | self-checking tests of the stated targets | `make coverage` |
 | coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
 | proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
@@ -117,6 +117,6 @@ and one reason each. Beyond that list:
 - The DMA window proof takes the window registers as free inputs, and the host window proof at two tenants folds tenants 2 and up onto 0 and 1.
 - Mutant m68 is waived on its reason, argued from a `dprove` trace. Its proof under the array's input rules stays open at 900 s at the pnr size, and no full-size proof was tried.
 - The committed proof of m33 needs more than 13 GB at full size, so CI proves surviving proved rows at the pnr size only.
-- `make ci` takes about 47 minutes on two cores, within the 90 minutes allowed but not the half hour the requirements aim at.
+- `make ci` takes about 46 minutes on two cores, within the 90 minutes allowed but not the half hour the requirements aim at.
 - The top-level bench compiles its own classes at `-O0`, which costs run time (`accuracy` 98 s against 82 s).
 - CI runs only the coverage build, so a test that depends on Verilator's evaluation order could pass there and fail in `make test`.
