@@ -40,7 +40,8 @@ against the last runs.
        dma_wfeed and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a
        worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
        unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. dma is
-       not routed under this model.
+       not yet detailed-routed. host_if was routed before the release value of
+       ``CONFIG``.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -346,7 +347,8 @@ Results
 =======
 
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the current RTL. A unit is routed when
+against the clock at the unit's own flops, on the current RTL but for host_if, which was
+routed before ``CONFIG`` took the release value in its version fields. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
@@ -471,14 +473,20 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      -
      - 9 min, 8.1 GB
    * - dma
-     - about 57,800 (estimate)
+     - 37,757 and 3 blocks (82,744 with the blocks), 1,466 after global routing
      - 6,159
-     - parent of dma_wfeed and dma_wrport, not laid out
+     - parent of dma_wfeed and dma_wrport, blocks placed by hand, not yet
+       detailed-routed. Global routing left no overflow, and setup was +7.5 ps at WC
+       after repair on estimated wires (the reset inputs through the flush logic into
+       the feed block). The first detailed routing was ended by the machine's memory at
+       17.7 GB while another unit routed beside it. The second ran alone, with 10,105
+       violations after its first pass at a peak of 19.5 GB, and had not finished when
+       this table was written.
+     - +7.5 / (after global routing)
      -
-     -
-     -
-     -
-     -
+     - die 292.5 x 552.2 um, 33%
+     - 2 dma_wrport of 123.19 x 158.95 um, 1 dma_wfeed of 90.42 x 90.42 um
+     - first pass 29 min, 19.5 GB
    * - dma_wfeed
      - 19,113, 0
      - 1,744
@@ -502,5 +510,5 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      - 21 min, 6.6 GB
 
 Nine of the eleven units and the three blocks of act and dma are routed with
-every check met on the current RTL, and ``make pnr`` has not passed as a whole. Cell counts marked as estimates are Yosys estimates of the current
-RTL, scaled by the ratio of the flow's count to the same estimate on earlier RTL.
+every check met, and ``make pnr`` has not passed as a whole. host_if is to be laid out
+again on the current RTL, where only the constant of its ``CONFIG`` read changed.
