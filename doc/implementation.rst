@@ -39,8 +39,9 @@ against the last runs.
        state, mac, host_if, sched, job_fetch, cell, act), and the blocks act_lane,
        dma_wfeed and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a
        worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
-       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. dma is
-       not yet detailed-routed. host_if was routed before the release value of
+       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. dma was
+       routed once with no router DRC violation and hold +2.8 ps on the routed wires,
+       and its second routing after the hold repair has not run. host_if was routed before the release value of
        ``CONFIG``.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
@@ -475,18 +476,20 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
    * - dma
      - 37,757 and 3 blocks (82,744 with the blocks), 1,466 after global routing
      - 6,159
-     - parent of dma_wfeed and dma_wrport, blocks placed by hand, not yet
-       detailed-routed. Global routing left no overflow, and setup was +7.5 ps at WC
-       after repair on estimated wires (the reset inputs through the flush logic into
-       the feed block). The first detailed routing was ended by the machine's memory at
-       17.7 GB while another unit routed beside it. The second ran alone, with 10,105
-       violations after its first pass at a peak of 19.5 GB, and had not finished when
-       this table was written.
-     - +7.5 / (after global routing)
-     -
+     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed once with
+       no router DRC violation, not finished. Global routing left no overflow, with
+       setup +7.5 ps at WC after repair on estimated wires (the reset inputs through
+       the flush logic into the feed block). Detailed routing ended with 0 violations
+       after 83 minutes, and hold on the routed wires was +2.8 ps. The repair to the
+       10 ps margin added 12 buffers on write port data pins, and the second routing
+       was stopped at its start, so setup on the routed wires and the final report
+       were not measured. An earlier detailed routing was ended by the machine's
+       memory at 17.7 GB while another unit routed beside it.
+     - +7.5 / (WC after global routing)
+     - +2.8 (routed, before the second routing)
      - die 292.5 x 552.2 um, 33%
      - 2 dma_wrport of 123.19 x 158.95 um, 1 dma_wfeed of 90.42 x 90.42 um
-     - first pass 29 min, 19.5 GB
+     - 83 min, 19.5 GB, first routing
    * - dma_wfeed
      - 19,113, 0
      - 1,744
