@@ -140,7 +140,9 @@ endif
 export HOLD_SLACK_MARGIN = 10
 
 # After detailed routing the unit is extracted and hold repaired again to the same
-# margin, and if that adds buffers it is routed again (syn/route_hold.tcl). The flow
-# drops HOLD_SLACK_MARGIN before routing, so the margin is passed on by a name of ours.
+# margin, and if that adds buffers the nets they touch are routed again, with the clock
+# wires kept (syn/route_hold.tcl). It runs in the fill cell step, which loads the routed
+# unit afresh, because only a router started on loaded wiring keeps it. The flow drops
+# HOLD_SLACK_MARGIN before routing, so the margin is passed on by a name of ours.
 export BNP_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
-export POST_DETAIL_ROUTE_TCL = $(BNP_ROOT)/syn/route_hold.tcl
+export PRE_FILLCELL_TCL = $(BNP_ROOT)/syn/route_hold.tcl
