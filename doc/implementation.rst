@@ -223,15 +223,27 @@ Hold is repaired once more on the routed wires. The clock tree as routed reaches
 macros later than the estimate had it, and the first routings of the job fetcher and the
 weight decoder left RAM data pins 11.5 ps and 6.8 ps short at BC (in the weight decoder a
 flop feeding ``wd_in`` of a bias RAM, whose clock arrived 38.5 ps late against a library
-hold time of 50 ps). After detailed routing, ``syn/route_hold.tcl`` extracts the unit,
-reads the extracted parasitics and repairs hold to the same 10 ps margin. The detailed
-router cannot fit new buffers into finished wiring, so when the repair adds any, the
-signal wiring is removed and the unit is routed again, global and detailed, with the
-buffers placed. That about doubles the time of detailed routing for such a unit.
-``syn/report --pnr`` prints the hold slack that the step found and the buffers it added.
-It met hold in the job fetcher, but not in the weight decoder, where the routing again
-also moved the clock wires to a RAM and left another data pin short. Keeping the clock
-nets' routed wires through the second routing has not been tried.
+hold time of 50 ps). ``syn/route_hold.tcl`` therefore runs on the routed unit at the
+start of the fill cell step. It extracts the unit, reads the extracted parasitics and
+repairs hold to the same 10 ps margin. When the repair adds buffers, the unit is routed a
+second time, and that routing must leave the clock as the repair saw it. Every cell on a
+clock net is fixed while the new buffers are legalized. Only the wires of the nets that
+a new buffer splits or that reach a moved or resized cell are removed, and global
+routing gives guides to those nets alone. The detailed router then starts on the wiring
+as loaded, routes the removed nets first and keeps the others (its incremental mode).
+
+The step runs in the fill cell step and not right after detailed routing, because a
+router that has run in the same process routes every net again. Extraction in turn
+rewrites the wires it reads, after which the router no longer recognizes the wiring it
+is meant to keep, so the extraction before the repair runs in a second process on the
+routed unit's file. The router may still touch a kept net where it clears a violation
+next to a new buffer, so the step compares the wiring of every clock net before and
+after. ``syn/report --pnr`` prints the hold on the routed wires, after the repair and
+after the second routing, and the clock nets changed with their change in wire length.
+A unit whose second routing moves the clock shows it there, and the sign-off check of
+hold at both corners catches what it costs. On the flow's small test design with a
+raised margin, the second routing kept hold at the repaired value (35.1 ps after a
+repair to 35.0 ps), with 0.04 um of clock wire changed on 3 of 6 clock nets.
 
 Blocks of act and dma
 ---------------------
