@@ -69,6 +69,21 @@ package bnp_ref_pkg;
     bit cells;
   } region_t;
 
+  // Addresses of one layer in the job's memory regions. x_frame and out_frame are the bytes of
+  // one frame, x_bytes and out_bytes those of every frame of the job.
+  typedef struct {
+    addr_t x_base;
+    longint x_frame;
+    longint x_bytes;
+    addr_t h_base;
+    longint h_bytes;
+    addr_t c_base;
+    longint c_bytes;
+    addr_t out_base;
+    longint out_frame;
+    longint out_bytes;
+  } layout_t;
+
   // Decoded matrix, row-major, k entries per row
   class bnp_matrix;
     int rows;
@@ -370,21 +385,10 @@ package bnp_ref_pkg;
 
     // Status of the reads of one layer's matrices, window denial ahead of a bus error
     function automatic int read_fault(layer_t layer);
-      addr_t first[$];
-      longint bytes[$];
-      int rows = layer.cells * gates(layer);
-      first.push_back(layer.gate_wptr);
-      bytes.push_back(weight_span(layer.gate_fmt, rows, layer.k_x + layer.k_h));
-      first.push_back(layer.gate_bptr);
-      bytes.push_back(bias_span(rows));
-      if (layer.kind == PLSTM) begin
-        first.push_back(layer.proj_wptr);
-        bytes.push_back(weight_span(layer.proj_fmt, layer.proj, layer.k_p));
-        first.push_back(layer.proj_bptr);
-        bytes.push_back(bias_span(layer.proj));
-      end
-      foreach (first[index]) if (span_denied(first[index], bytes[index])) return ST_WINDOW;
-      foreach (first[index]) if (span_failed(first[index], bytes[index])) return ST_BUS;
+      region_t spans[$];
+      weight_regions(layer, spans);
+      foreach (spans[index]) if (span_denied(spans[index].first, spans[index].bytes)) return ST_WINDOW;
+      foreach (spans[index]) if (span_failed(spans[index].first, spans[index].bytes)) return ST_BUS;
       return ST_OK;
     endfunction
 
@@ -406,14 +410,46 @@ package bnp_ref_pkg;
       if (bytes > 0) regions.push_back(region);
     endfunction
 
+    // Weight groups and bias arrays of a layer, gate matrix first
+    function automatic void weight_regions(layer_t layer, ref region_t regions[$]);
+      int rows = layer.cells * gates(layer);
+      add_region(regions, layer.gate_wptr, weight_span(layer.gate_fmt, rows, layer.k_x + layer.k_h), 1);
+      add_region(regions, layer.gate_bptr, bias_span(rows), 2);
+      if (layer.kind == PLSTM) begin
+        add_region(regions, layer.proj_wptr, weight_span(layer.proj_fmt, layer.proj, layer.k_p), 1);
+        add_region(regions, layer.proj_bptr, bias_span(layer.proj), 2);
+      end
+    endfunction
+
+    // Layer bases and spans in the state, scratch and output regions
+    function automatic void job_layout(job_t job, layer_t layers[$], ref layout_t layout[$]);
+      addr_t state = job.state_ptr;
+      addr_t scratch = job.scratch_ptr;
+      layout.delete();
+      foreach (layers[index]) begin
+        layout_t place;
+        place.x_base = index == 0 ? job.input_ptr : layout[index-1].out_base;
+        place.x_frame = 64 * longint'(layers[index].width_in);
+        place.x_bytes = longint'(job.frames) * place.x_frame;
+        place.h_base = state;
+        place.h_bytes = 64 * longint'(recurrent_width(layers[index]));
+        place.c_base = place.h_base + addr_t'(place.h_bytes);
+        place.c_bytes = 128 * longint'(cell_records(layers[index]));
+        place.out_base = index == layers.size() - 1 ? job.output_ptr : scratch;
+        place.out_frame = 64 * longint'(output_width(layers[index]));
+        place.out_bytes = longint'(job.frames) * place.out_frame;
+        layout.push_back(place);
+        state = place.c_base + addr_t'(place.c_bytes);
+        scratch += addr_t'(place.out_bytes);
+      end
+    endfunction
+
     // Regions of the job at desc by AXI client, from the record layouts and the memory regions
     // of a job. A job that fails validation gets its model header and layer descriptors only.
     function automatic void job_regions(addr_t desc, ref region_t regions[$], output longint unsigned active);
       job_t job = read_job(desc);
       layer_t layers[$];
-      addr_t offset;
-      addr_t scratch;
-      addr_t out_base = 0;
+      layout_t layout[$];
       int failing_layer;
       active = job.active;
       if (pointer_bad(job.model_ptr)) return;
@@ -429,33 +465,16 @@ package bnp_ref_pkg;
       end
       if (validate(job, layers, failing_layer) != 0) return;
 
-      offset = job.state_ptr;
-      scratch = job.scratch_ptr;
+      job_layout(job, layers, layout);
       foreach (layers[index]) begin
-        layer_t layer = layers[index];
-        int rows = layer.cells * gates(layer);
-        int recurrent = recurrent_width(layer);
-        int cell_count = cell_records(layer);
-        addr_t x_base = index == 0 ? job.input_ptr : out_base;
-
-        // Weights and biases
-        add_region(regions, layer.gate_wptr, weight_span(layer.gate_fmt, rows, layer.k_x + layer.k_h), 1);
-        add_region(regions, layer.gate_bptr, bias_span(rows), 2);
-        if (layer.kind == PLSTM) begin
-          add_region(regions, layer.proj_wptr, weight_span(layer.proj_fmt, layer.proj, layer.k_p), 1);
-          add_region(regions, layer.proj_bptr, bias_span(layer.proj), 2);
-        end
-
-        // Operands, state and outputs
-        out_base = index == layers.size() - 1 ? job.output_ptr : scratch;
-        add_region(regions, x_base, 64 * longint'(job.frames) * layer.width_in, 3);
-        add_region(regions, offset, 64 * recurrent, 3);
-        add_region(regions, offset, 64 * recurrent, 5, 1);
-        add_region(regions, offset + addr_t'(64 * recurrent), 128 * cell_count, 4, 0, 1);
-        add_region(regions, offset + addr_t'(64 * recurrent), 128 * cell_count, 5, 1, 1);
-        add_region(regions, out_base, 64 * longint'(job.frames) * output_width(layer), 5, 1);
-        offset += addr_t'(64 * (recurrent + 2 * cell_count));
-        scratch += addr_t'(64 * job.frames * output_width(layer));
+        layout_t place = layout[index];
+        weight_regions(layers[index], regions);
+        add_region(regions, place.x_base, place.x_bytes, 3);
+        add_region(regions, place.h_base, place.h_bytes, 3);
+        add_region(regions, place.h_base, place.h_bytes, 5, 1);
+        add_region(regions, place.c_base, place.c_bytes, 4, 0, 1);
+        add_region(regions, place.c_base, place.c_bytes, 5, 1, 1);
+        add_region(regions, place.out_base, place.out_bytes, 5, 1);
       end
     endfunction
 
@@ -466,10 +485,7 @@ package bnp_ref_pkg;
       layer_t layers[$];
       bnp_matrix gate_matrix[$];
       bnp_matrix proj_matrix[$];
-      addr_t h_base[$];
-      addr_t c_base[$];
-      addr_t out_base[$];
-      addr_t offset;
+      layout_t layout[$];
       int code;
       int failing_layer;
 
@@ -523,31 +539,20 @@ package bnp_ref_pkg;
         proj_matrix.push_back(proj);
       end
 
-      // Region bases
-      offset = job.state_ptr;
-      foreach (layers[index]) begin
-        h_base.push_back(offset);
-        c_base.push_back(offset + addr_t'(64 * recurrent_width(layers[index])));
-        add_range(offset, 64 * (recurrent_width(layers[index]) + 2 * cell_records(layers[index])));
-        offset += addr_t'(64 * (recurrent_width(layers[index]) + 2 * cell_records(layers[index])));
-      end
-      offset = job.scratch_ptr;
-      foreach (layers[index]) begin
-        addr_t base = index == layers.size() - 1 ? job.output_ptr : offset;
-        out_base.push_back(base);
-        add_range(base, 64 * job.frames * output_width(layers[index]));
-        offset += addr_t'(64 * job.frames * output_width(layers[index]));
-      end
+      // State spans, then output spans
+      job_layout(job, layers, layout);
+      foreach (layout[index]) add_range(layout[index].h_base, layout[index].h_bytes + layout[index].c_bytes);
+      foreach (layout[index]) add_range(layout[index].out_base, layout[index].out_bytes);
 
       foreach (layers[index]) begin
         layer_t layer = layers[index];
+        layout_t place = layout[index];
         charge += longint'(job.frames) * matrix_charge(layer.cells * gates(layer), layer.k_x + layer.k_h);
         if (layer.kind == PLSTM) charge += longint'(job.frames) * matrix_charge(layer.proj, layer.k_p);
         for (int frame = 0; frame < job.frames; frame++) begin
-          addr_t x_base = index == 0 ? job.input_ptr : out_base[index-1];
-          run_step(job, layers[index], gate_matrix[index], proj_matrix[index], frame,
-                   x_base + addr_t'(64 * frame * layers[index].width_in), h_base[index], c_base[index],
-                   out_base[index] + addr_t'(64 * frame * output_width(layers[index])));
+          run_step(job, layer, gate_matrix[index], proj_matrix[index], frame,
+                   place.x_base + addr_t'(frame * place.x_frame), place.h_base, place.c_base,
+                   place.out_base + addr_t'(frame * place.out_frame));
         end
       end
       return record;
