@@ -99,20 +99,38 @@ reads these checks saw.
 Every burst must also carry the ID of the client that owns the lines it touches. When a
 doorbell is written, the bench takes the tenant's descriptor ring (ID 0 for reads) and
 completion ring (ID 6 for writes, taken again at every ``CRING_SIZE`` write) from the
-register writes it has seen, and parses every
-descriptor on the ring with the reference model's own parser. A job's model header and
-layer descriptors belong to ID 0. A job that passes validation adds its weight groups
-(ID 1), bias arrays (ID 2), input frames and h records (ID 3 for reads), cell records
-(ID 4 for reads) and its state and outputs (ID 5 for writes). Each line keeps the union
-of its clients since the case was loaded, and a beat on a line that has owners but not
-the burst's ID fails the test. Beats on lines that nothing owns are only counted,
-because the bench cannot say which client should touch them. The same parse gives each
-line of state or output the bytes of the streams in the active masks of the jobs that
-write it, and a write beat that strobes any other byte fails, since streams outside
-``active_mask`` are never written. With several jobs on one line the union of their
-masks is allowed, so a job that writes a stream that only another job on the same stream
-group has active is not caught here. Each test prints the bursts and write beats checked
-and the beats on lines of no client.
+register writes it has seen, taking back any that the block answers with SLVERR, and
+parses every descriptor on the ring with the reference model's own parser. A job's model
+header and layer descriptors belong to ID 0. A job that passes validation adds its weight
+groups (ID 1), bias arrays (ID 2), input frames and h records (ID 3 for reads), cell
+records (ID 4 for reads) and its state and outputs (ID 5 for writes). Each line keeps the
+union of its clients from the loading of the case on, across resets. A beat on a line
+whose owners lack the burst's ID fails the test, and so does a beat on a line that no ring
+and no job owns in the burst's direction. No reset is exempt, because the owners are kept,
+so a burst presented before a reset and accepted after it is checked against the lines it
+was issued for.
+
+The write strobes are checked per job. The bench takes a job when the engine reads its
+descriptor and gives each line of the job's state and output the bytes of the streams in
+its own active mask. A tenant's jobs on one stream group run one after the other, and a
+job's completion record is written only after every write of the job has its response, so
+the job that writes a line of the group is the oldest one whose record has not gone out
+(the bench reads the job ID from the record's write beat). A write beat that strobes a byte
+outside that job's streams fails, since streams outside ``active_mask`` are never written,
+and so does a nonzero strobe on such a line while no job that writes it is running. A line
+shared by jobs of different stream groups or tenants allows the union of their running
+jobs, because the bus does not say which of them wrote.
+
+The bench follows the resets as the interface describes them. A tenant reset or a block
+reset drops the tenant's jobs, which stay in place for their bursts in flight until the
+tenant reads a descriptor that it presented after the reset. A descriptor read answered
+with an error, or cut by a memory-side reset, ends its job. A record can also vanish
+without reaching the bus, when the firewall denies it or a memory-side reset loses it. A
+job that was open at a memory-side reset, or whose tenant's completion ring is not wholly
+inside one write window, therefore lets the next job of its group write beside it until a
+record of the group is seen, and a record ends every older job of its group. Each test
+prints the bursts and write beats checked, the beats on lines of no client, the jobs
+fetched and how each ended.
 
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice. The memory model, the register port
