@@ -91,17 +91,18 @@ units are of earlier RTL. ``make synth`` has not been run on the current RTL.
      - 175,377
      - 38,384
    * - wdec
-     - 46,763
-     - 11,806
-   * - opbuf
-     - 75,705
-     - 106,169
-   * - mac
-     - 995,931
-     - 114,180
-   * - act
-     - 537,237
-     - 61,259
+     - 27,510, 372 and 80 after routing
+     - 2,081
+     - routed, every check met. The repair on the routed wires took hold from -9.8 ps
+       to +10.0 ps, and the second routing routed 1,423 nets again, no clock net among
+       them. It changed 0.18 um of wire on 16 of the 362 clock nets, and left hold at
+       +2.0 ps in the fill step's own timing. The flow's final report also gives +2.0 ps
+       at BC on the worst path, where this table gives +5.2 ps (see the note below).
+     - +221.5 / +977.2
+     - +67.5 / +5.2
+     - 13,144, 36%
+     - 16 of 128 x 64, 2 of 64 x 256
+     - 54 min, 14.4 GB, and 42 min, 17.8 GB for the fill step with the second routing
    * - cell
      - 393,048
      - 46,103
@@ -243,7 +244,9 @@ after the second routing, and the clock nets changed with their change in wire l
 A unit whose second routing moves the clock shows it there, and the sign-off check of
 hold at both corners catches what it costs. On the flow's small test design with a
 raised margin, the second routing kept hold at the repaired value (35.1 ps after a
-repair to 35.0 ps), with 0.04 um of clock wire changed on 3 of 6 clock nets.
+repair to 35.0 ps), with 0.04 um of clock wire changed on 3 of 6 clock nets. In the
+weight decoder it changed 0.18 um of wire on 16 of 362 clock nets, and hold on the
+routed wires went from +10.0 ps after the repair to +2.0 ps after the second routing.
 
 Blocks of act and dma
 ---------------------
@@ -365,7 +368,8 @@ routed before ``CONFIG`` took the release value in its version fields. A unit is
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
-but for state, which ran with one beside another unit, and job_fetch, which ran with six.
+but for state, which ran with one beside another unit, wdec, which ran with four, and
+job_fetch, which ran with six.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -524,6 +528,16 @@ but for state, which ran with one beside another unit, and job_fetch, which ran 
      - 6 of 64 x 256
      - 21 min, 6.6 GB
 
-Nine of the eleven units and the three blocks of act and dma are routed with
+Ten of the eleven units and the three blocks of act and dma are routed with
 every check met, and ``make pnr`` has not passed as a whole. host_if is to be laid out
 again on the current RTL, where only the constant of its ``CONFIG`` read changed.
+
+``syn/report --pnr`` reads the extracted parasitics once for each corner
+(``read_spef -corner``), and the flow's final report reads them once for both. On the
+routed weight decoder the two disagree at BC: the same worst hold path, from a beat
+register through a hold buffer to a bias RAM's ``wd_in``, has +5.2 ps in the first and
++2.0 ps in the second, with every cell delay about 3% smaller in the second and the same
+wire delays, and setup at BC is +977.2 ps against +1,022.6 ps. WC agrees. We have not
+found which annotation is right, so a unit's BC figures carry that uncertainty of a
+few picoseconds. Only the weight decoder was compared, and both give positive slack
+there.

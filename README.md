@@ -101,7 +101,7 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make mutants` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| layout at 400 MHz | 9 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met. wdec missed hold at BC after two attempts (best -6.8 ps), and dma was routed once with no router DRC violation but its layout is not finished | every unit routed with every check met | `make pnr` |
+| layout at 400 MHz | 10 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met (wdec: setup +221.5 / +977.2 ps, hold +67.5 / +5.2 ps at WC / BC). dma was routed once with no router DRC violation but its layout is not finished | every unit routed with every check met | `make pnr`, `make pnr-wdec` |
 
 ## Known issues
 
@@ -109,8 +109,9 @@ Failing tests and the weaknesses of tests are listed in `dv/known_issues.txt`, o
 and one reason each. Beyond that list:
 
 - The block is not released, because `make pnr` has not passed, and `make synth` and `make gate` have not run on the current RTL.
-- wdec misses hold at BC after two layout attempts, best -6.8 ps, on a beat register feeding a RAM data input. The hold repair on the routed wires routes the clock nets again with the signals, so the clock arrival it repaired against moves.
-- The DMA unit, placed with its blocks by hand, was routed once with no router DRC violation and hold +2.8 ps on the routed wires, but the second routing after its hold repair (12 buffers) has not run, so its final timing is not measured. Its detailed routing needs about 19.5 GB. host_if was laid out before `CONFIG` took the release value, and is to be laid out again.
+- At BC, `syn/report --pnr` (parasitics read per corner) and the flow's own final report (read once for both corners) disagree by a few picoseconds: the weight decoder's worst hold is +5.2 ps in the first and +2.0 ps in the second. Which is right is not known, and the table gives the first.
+- The second routing after the hold repair on the routed wires moves hold away from the repaired margin: in the weight decoder from +10.0 ps to +2.0 ps (the flow's own timing), with 0.18 um of clock wire changed. The 10 ps margin absorbed it there.
+- The DMA unit, placed with its blocks by hand, was routed once with no router DRC violation and hold +2.8 ps on the routed wires, but the second routing after its hold repair (12 buffers) has not run, so its final timing is not measured. Its detailed routing needs about 19.5 GB, and the weight decoder's fill step with the second routing took 3.4 GB more than its first detailed routing (17.8 against 14.4 GB), so the DMA unit's fill step may not fit in 23 GB. host_if was laid out before `CONFIG` took the release value, and is to be laid out again.
 - The port reference is one flop of the unit, so its skew to the other flops shows in the port slack (about 120 ps in the weight decoder, repaired by hold buffers).
 - The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
 - Use case 3's wait bound on the other tenants holds only in the start-time fair queueing form, in which a wait can see two shorter steps of one other tenant.
