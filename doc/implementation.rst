@@ -94,10 +94,10 @@ units are of earlier RTL. ``make synth`` has not been run on the current RTL.
      - 27,510, 372 and 80 after routing
      - 2,081
      - routed, every check met. The repair on the routed wires took hold from -9.8 ps
-       to +10.0 ps, and the second routing routed 1,423 nets again, no clock net among
-       them. It changed 0.18 um of wire on 16 of the 362 clock nets, and left hold at
-       +2.0 ps in the fill step's own timing. The flow's final report also gives +2.0 ps
-       at BC on the worst path, where this table gives +5.2 ps (see the note below).
+       to +10.0 ps and the second routing, which routed 1,423 nets again and no clock
+       net, left +2.0 ps, all three in the step's timing of that run, which read
+       the parasitics once for both corners (see the note below). It changed 0.18 um of wire on 16
+       of the 362 clock nets.
      - +221.5 / +977.2
      - +67.5 / +5.2
      - 13,144, 36%
@@ -246,7 +246,8 @@ hold at both corners catches what it costs. On the flow's small test design with
 raised margin, the second routing kept hold at the repaired value (35.1 ps after a
 repair to 35.0 ps), with 0.04 um of clock wire changed on 3 of 6 clock nets. In the
 weight decoder it changed 0.18 um of wire on 16 of 362 clock nets, and hold on the
-routed wires went from +10.0 ps after the repair to +2.0 ps after the second routing.
+routed wires went from +10.0 ps after the repair to +2.0 ps after the second routing
+(with BC read as described under Results), against +5.2 ps at sign-off.
 
 Blocks of act and dma
 ---------------------
@@ -532,12 +533,13 @@ Ten of the eleven units and the three blocks of act and dma are routed with
 every check met, and ``make pnr`` has not passed as a whole. host_if is to be laid out
 again on the current RTL, where only the constant of its ``CONFIG`` read changed.
 
-``syn/report --pnr`` reads the extracted parasitics once for each corner
-(``read_spef -corner``), and the flow's final report reads them once for both. On the
-routed weight decoder the two disagree at BC: the same worst hold path, from a beat
-register through a hold buffer to a bias RAM's ``wd_in``, has +5.2 ps in the first and
-+2.0 ps in the second, with every cell delay about 3% smaller in the second and the same
-wire delays, and setup at BC is +977.2 ps against +1,022.6 ps. WC agrees. We have not
-found which annotation is right, so a unit's BC figures carry that uncertainty of a
-few picoseconds. Only the weight decoder was compared, and both give positive slack
-there.
+The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
+once for both, they give the second corner wrong cell delays. On the routed weight
+decoder a single read gives the worst hold path at BC (a beat register through a hold
+buffer to a bias RAM's ``wd_in``) +2.0 ps where its own read gives +5.2 ps, with every
+cell delay about 3% smaller and the same wire delays, and with the corners defined in
+the other order BC agrees and WC is off. ``syn/report --pnr`` reads per corner, so the
+table's figures are per corner. The flow's own final report reads once, so its BC
+figures are not used. The hold step read once too when the weight decoder was laid out,
+so its repair there worked from -9.8 ps at BC where the per-corner figure of the same
+routed unit is -6.8 ps. It reads per corner now.

@@ -31,7 +31,11 @@ proc routed_hold { odb } {
     exec $::env(OPENROAD_EXE) -no_init -no_splash -exit $script >@ stdout 2>@ stderr
     file delete $script
   }
-  read_spef $spef
+  # One read per corner, because a single read gives the second corner delays reduced
+  # for the first
+  foreach corner $::env(CORNERS) {
+    read_spef -corner $corner $spef
+  }
   file delete $spef
   return [sta::worst_slack -min]
 }

@@ -109,8 +109,7 @@ Failing tests and the weaknesses of tests are listed in `dv/known_issues.txt`, o
 and one reason each. Beyond that list:
 
 - The block is not released, because `make pnr` has not passed, and `make synth` and `make gate` have not run on the current RTL.
-- At BC, `syn/report --pnr` (parasitics read per corner) and the flow's own final report (read once for both corners) disagree by a few picoseconds: the weight decoder's worst hold is +5.2 ps in the first and +2.0 ps in the second. Which is right is not known, and the table gives the first.
-- The second routing after the hold repair on the routed wires moves hold away from the repaired margin: in the weight decoder from +10.0 ps to +2.0 ps (the flow's own timing), with 0.18 um of clock wire changed. The 10 ps margin absorbed it there.
+- wdec was laid out while the hold step on the routed wires read the extracted parasitics once for both corners, which gives BC wrong cell delays. Its repair there started from -9.8 ps where the per-corner figure is -6.8 ps, and its second routing took that hold from +10.0 to +2.0 ps. Sign-off, read per corner, has +5.2 ps. The step reads per corner now, and the flow's own final report still reads once, so its BC figures are not used.
 - The DMA unit, placed with its blocks by hand, was routed once with no router DRC violation and hold +2.8 ps on the routed wires, but the second routing after its hold repair (12 buffers) has not run, so its final timing is not measured. Its detailed routing needs about 19.5 GB, and the weight decoder's fill step with the second routing took 3.4 GB more than its first detailed routing (17.8 against 14.4 GB), so the DMA unit's fill step may not fit in 23 GB. host_if was laid out before `CONFIG` took the release value, and is to be laid out again.
 - The port reference is one flop of the unit, so its skew to the other flops shows in the port slack (about 120 ps in the weight decoder, repaired by hold buffers).
 - The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
