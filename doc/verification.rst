@@ -1372,9 +1372,9 @@ Tests, proofs and CI
      - ``make coverage``
    * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, 18 of
        them with a faulty tenant, 376 jobs
-     - 53 passed, none failed, 2.2 million cycles in all, the longest seed 150,811
-       cycles (pnr seed 10), before the release value of ``CONFIG`` and the bench's
-       checks of AXI IDs per client and of the write strobes of inactive streams
+     - 53 passed, none failed, with the bench's checks of AXI IDs per client (87,649
+       bursts) and of each write beat's strobes against the active streams of its job
+       (277,728 beats), in 392 s with two simulations at a time
      - none stated
      - ``make regress``
    * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
@@ -1385,9 +1385,7 @@ Tests, proofs and CI
      - none stated
      - ``make regress`` in the four runs of Random test
    * - the 13 unit tests at full size and the three long top-level tests
-     - 16 passed, none failed, in 485 s on two cores (121 s of them for the full-size
-       bench build), before the release value of ``CONFIG`` and the bench's checks of
-       AXI IDs per client and of the write strobes of inactive streams
+     - 16 passed, none failed, in 696 s with two tests at a time, beside layout runs
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds
