@@ -35,14 +35,13 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - 9 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, cell, act), and the blocks act_lane,
-       dma_wfeed and dma_wrport, with a worst setup WNS of +319.1 ps (sched, WC), a
-       worst hold WNS of +5.2 ps (job_fetch, BC), and no router DRC violation or
-       unrouted net. wdec missed hold at BC after two attempts, best -6.8 ps. dma was
-       routed once with no router DRC violation and hold +2.8 ps on the routed wires,
-       and its second routing after the hold repair has not run. host_if was routed before the release value of
-       ``CONFIG``.
+     - 10 of 11 units routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched, job_fetch, wdec, cell, act), and the blocks
+       act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +221.5 ps (wdec,
+       WC), a worst hold WNS of +5.2 ps (job_fetch and wdec, BC), and no router DRC
+       violation or unrouted net. dma was routed once with no router DRC violation and
+       hold +2.8 ps on the routed wires, and its second routing after the hold repair
+       has not run.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -91,18 +90,17 @@ units are of earlier RTL. ``make synth`` has not been run on the current RTL.
      - 175,377
      - 38,384
    * - wdec
-     - 27,510, 372 and 80 after routing
-     - 2,081
-     - routed, every check met. The repair on the routed wires took hold from -9.8 ps
-       to +10.0 ps and the second routing, which routed 1,423 nets again and no clock
-       net, left +2.0 ps, all three in the step's timing of that run, which read
-       the parasitics once for both corners (see the note below). It changed 0.18 um of wire on 16
-       of the 362 clock nets.
-     - +221.5 / +977.2
-     - +67.5 / +5.2
-     - 13,144, 36%
-     - 16 of 128 x 64, 2 of 64 x 256
-     - 54 min, 14.4 GB, and 42 min, 17.8 GB for the fill step with the second routing
+     - 46,763
+     - 11,806
+   * - opbuf
+     - 75,705
+     - 106,169
+   * - mac
+     - 995,931
+     - 114,180
+   * - act
+     - 537,237
+     - 61,259
    * - cell
      - 393,048
      - 46,103
@@ -364,13 +362,12 @@ Results
 =======
 
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the current RTL but for host_if, which was
-routed before ``CONFIG`` took the release value in its version fields. A unit is routed when
+against the clock at the unit's own flops, on the current RTL. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
-but for state, which ran with one beside another unit, wdec, which ran with four, and
-job_fetch, which ran with six.
+but for state, which ran with one beside another unit, wdec and host_if, which ran with
+four, and job_fetch, which ran with six.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -422,14 +419,14 @@ job_fetch, which ran with six.
      -
      - 18 min, 5.5 GB
    * - host_if
-     - 18,003, 0
+     - 18,008, 0
      - 1,857
      - routed, every check met
-     - +658.9 / +839.6
-     - +59.5 / +11.4
-     - 2,684, 38%
+     - +636.1 / +808.5
+     - +63.8 / +12.2
+     - 2,683, 38%
      -
-     - 17 min, 6.7 GB
+     - 28 min, 7.3 GB
    * - sched
      - 23,076, 24
      - 6,799
@@ -450,19 +447,18 @@ job_fetch, which ran with six.
      - 4 of 64 x 256
      - 54 min, 13.5 GB, routed twice
    * - wdec
-     - 27,510, 372
+     - 27,510, 372 and 80 after routing
      - 2,081
-     - missed after two attempts, best hold -6.8 ps at BC. Both routed with no router
-       DRC violation and no unrouted net. The first left a beat register into a RAM's
-       data input 6.8 ps short at BC. In the second the hold repair on the routed wires
-       added 81 buffers for -9.8 ps, and the routing again, clock nets included, then
-       left the same kind of path 9.2 ps short, behind a clock leaf buffer at the end of
-       a 43 ps wire.
-     - +219.4 / +976.2 (first), +226.9 / +985.0 (second)
-     - +55.5 / -6.8 (first), +57.6 / -9.2 (second)
+     - routed, every check met. The repair on the routed wires took hold from -9.8 ps
+       to +10.0 ps and the second routing, which routed 1,423 nets again and no clock
+       net, left +2.0 ps, all three in the step's timing of that run, which read the
+       parasitics once for both corners (see the note below). It changed 0.18 um of
+       wire on 16 of the 362 clock nets.
+     - +221.5 / +977.2
+     - +67.5 / +5.2
      - 13,144, 36%
      - 16 of 128 x 64, 2 of 64 x 256
-     - 57 min, 14.8 GB (first), 55 min, 15.5 GB, routed twice (second)
+     - 54 min, 14.4 GB, and 42 min, 17.8 GB for the fill step with the second routing
    * - cell
      - 34,767, 0
      - 1,018
@@ -530,8 +526,8 @@ job_fetch, which ran with six.
      - 21 min, 6.6 GB
 
 Ten of the eleven units and the three blocks of act and dma are routed with
-every check met, and ``make pnr`` has not passed as a whole. host_if is to be laid out
-again on the current RTL, where only the constant of its ``CONFIG`` read changed.
+every check met, and ``make pnr`` has not passed as a whole, because the DMA unit's
+layout is not finished.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
