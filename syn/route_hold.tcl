@@ -31,8 +31,7 @@ proc routed_hold { odb } {
     exec $::env(OPENROAD_EXE) -no_init -no_splash -exit $script >@ stdout 2>@ stderr
     file delete $script
   }
-  # One read per corner, because a single read gives the second corner delays reduced
-  # for the first
+  # One read per corner, because a single read gives the second corner wrong cell delays
   foreach corner $::env(CORNERS) {
     read_spef -corner $corner $spef
   }
