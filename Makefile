@@ -118,7 +118,7 @@ $(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 # Mutation testing: every row of dv/mutants/table.tsv on its own copy, JOBS copies at a
 # time, with the counts at the end. MUTANTS="m04 m05" picks rows. The proof of a proved
 # row that survives runs at both sizes, and in CI at the pnr size only, because the
-# full-size proof of m33 takes about 20 minutes and over 13 GB.
+# full-size proof of m33 needs more than 13 GB.
 .PHONY: mutants
 mutants:
 	@BUILD=$(abspath $(BUILD)) dv/mutants/run -j $(JOBS)

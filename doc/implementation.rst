@@ -29,7 +29,7 @@ against the last runs.
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
      - WNS +822.9 ps, TNS 0, worst path 1,654 ps from the scheduler's step tag to its
-       completion record, earlier RTL of six units
+       completion record, earlier RTL of seven units
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
@@ -68,10 +68,11 @@ The last run mapped the full-size build in 81 minutes on four cores, and the flo
 no latch, loop, unmapped cell or net with two drivers. Every path met setup, and its
 timing is given in Status. That run predates later changes to the scheduler (its layer choice
 as a generic tree, the weight check at dispatch and the finish-tag rule) and to the job
-fetcher, weight decoder, activation, cell and DMA units, so the figures of those six
-units are of earlier RTL. ``make synth`` has not been run on the current RTL.
+fetcher, weight decoder, activation, cell and DMA units, and to the release field of the
+host interface's ``CONFIG`` register, so the figures of those seven units are of earlier
+RTL. ``make synth`` has not been run on the current RTL.
 
-.. list-table:: Full-size synthesis, ``make synth``, earlier RTL of six units
+.. list-table:: Full-size synthesis, ``make synth``, earlier RTL of seven units
    :header-rows: 1
 
    * - unit
@@ -163,14 +164,14 @@ requantizers to their 16-bit inputs and read the output scale from the step queu
 tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
 The DMA unit has one window check for the five read clients (the weight stream first)
 and one for the two write clients, and each write port takes client beats through a
-two-beat intake queue. The activation unit (about 51,800 cells) and the DMA unit (about
-57,800) still stay above 40,000, because what remains is the arithmetic of one row per
+two-beat intake queue. The activation unit (55,887 cells after synthesis with its lanes)
+and the DMA unit (82,744 with its blocks) still stay above 40,000, because what remains is the arithmetic of one row per
 cycle and the 512-bit data paths and queues of seven clients. Those two units are laid
 out from blocks.
 
-Detailed routing of the six smaller units took 13 to 44 minutes here with three threads
-and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder took
-13.5 GB and 14.8 GB, so a unit of that size is run with nothing else large beside it.
+Detailed routing of the six smaller units took 13 to 44 minutes here with three or four
+threads and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder
+took 13.5 GB and 14.4 GB, so a unit of that size is run with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------

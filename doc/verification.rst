@@ -225,8 +225,8 @@ elaborations share the cores.
 
 ``make ci`` runs ``make lint`` and ``make elab`` side by side, then ``make formal-ci`` one
 proof at a time beside ``make coverage`` (niced, one test per core), then ``make
-mutants`` with the proofs at the pnr size, and fails if any of them fails. CI has to
-finish within 90 minutes on a two-core machine, and is stopped at 120.
+mutants`` with the proofs at the pnr size, and fails if any of them fails. The
+requirements aim at half an hour, and the CI machine allows 90 minutes on two cores.
 
 ``make coverage`` is the ``make test`` suite built once with coverage, so in CI the
 suite runs only once, in the instrumented build, where every test passes or fails as in
@@ -1107,9 +1107,10 @@ size to every run of the table.
      - 79 s
 
 ``make mutants`` proves a surviving proved row at both sizes, and ``make ci`` at the pnr
-size only, because the full-size proof of m33 takes about 20 minutes and more memory
-than a CI machine can be expected to have, most of it to build the miter (72,154
-registers and 2.2 million AND gates).
+size only, because the committed full-size proof of m33 needs more memory than a CI
+machine can be expected to have (the kernel ended it at 13.5 GB), most of it to build
+the miter (72,154 registers and 2.2 million AND gates). So ``make mutants`` at its
+default sizes has not passed as a whole.
 
 One row is waived. m68 resets a control register of the MAC array to 1 in place of 0,
 which changes only what the accumulators add while reset is asserted. eqy cannot prove
@@ -1161,9 +1162,9 @@ compiled in full. Top-level tests go first, one unmutated run at a time so that 
 later ones take the design's files from the cache, and then the rows of the slowest
 tests first.
 
-In the timed run of ``make ci`` on two cores, from a fresh clone with an empty cache,
-the whole table took 1,197 s. All 67 rows passed (61 killed, 5 proved equivalent and 1
-waived), with 2,641 of 4,522 compiles served from the cache.
+In the last timed run of ``make ci`` on two cores, from a fresh clone with an empty
+cache, the whole table took 1,199 s. All 67 rows passed (61 killed, 5 proved equivalent
+and 1 waived).
 
 Results
 =======
@@ -1416,11 +1417,11 @@ Tests, proofs and CI
      - ``make formal``
    * - mutation testing, the whole table of 67 one-line faults
      - 67 of 67 passed within the timed ``make ci`` below. 61 are killed, 5 proved
-       equivalent (m08, m33, m42, m60, m72) and 1 waived as equivalent (m68). m42 was
-       proved after that run (see Equivalent survivors).
+       equivalent and 1 waived as equivalent (m68). m08, m60 and m72 are proved by eqy,
+       m33 by abc ``dprove`` and m42 by identical netlists (see Equivalent survivors).
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
-     - ``make mutants``
+     - ``make ci`` (``make mutants`` with the proofs at the pnr size)
    * - gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial
        values, one two-layer job on the gate bench's own register script
      - passed, with every control output known at every edge after reset and the memory
@@ -1435,7 +1436,7 @@ Tests, proofs and CI
        an empty compiler cache, on two cores while a layout run used the others. Lint
        and elaboration took under a minute. The coverage run took 1,501 s with the
        proofs beside it (14 proved, 6 covers reached), and the mutation table 1,199 s.
-     - at most 90 minutes on two cores, and the requirements aim at about half an hour,
-       with coverage, formal and mutants added to lint, test and elab (Requirements,
-       Verification and sign-off)
+     - about half an hour, with coverage, formal and mutants added to lint, test and
+       elab (Requirements, Verification and sign-off), and at most 90 minutes on the
+       two-core CI machine
      - ``env -i HOME=<empty folder> PATH="$PATH" taskset -c 0,1 .ci/run``

@@ -94,29 +94,18 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| CI time on two cores | 46 minutes | at most 90 minutes, about half an hour aimed at | `.ci/run` |
+| CI time on two cores | 46 minutes | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | `make test` suite | 56 of 56 passed | self-checking tests of the stated targets | `make coverage` |
 | coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
 | proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
-| mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make mutants` |
+| mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
 | layout at 400 MHz | 10 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met (wdec: setup +221.5 / +977.2 ps, hold +67.5 / +5.2 ps at WC / BC). dma was routed once with no router DRC violation but its layout is not finished | every unit routed with every check met | `make pnr`, `make pnr-wdec`, `make pnr-host_if` |
 
 ## Known issues
 
-Failing tests and the weaknesses of tests are listed in `dv/known_issues.txt`, one line
-and one reason each. Beyond that list:
-
-- The block is not released, because `make pnr` has not passed, and `make synth` and `make gate` have not run on the current RTL.
-- wdec was laid out while the hold step on the routed wires read the extracted parasitics once for both corners, which gives BC wrong cell delays. Its repair there started from -9.8 ps where the per-corner figure is -6.8 ps, and its second routing took that hold from +10.0 to +2.0 ps. Sign-off, read per corner, has +5.2 ps. The step reads per corner now, and the flow's own final report still reads once, so its BC figures are not used.
-- The DMA unit, placed with its blocks by hand, was routed once with no router DRC violation and hold +2.8 ps on the routed wires, but the second routing after its hold repair (12 buffers) has not run, so its final timing is not measured. Its detailed routing needs about 19.5 GB, and the weight decoder's fill step with the second routing took 3.4 GB more than its first detailed routing (17.8 against 14.4 GB), so the DMA unit's fill step may not fit in 23 GB.
-- The port reference is one flop of the unit, so its skew to the other flops shows in the port slack (about 120 ps in the weight decoder, repaired by hold buffers).
-- The wait bound is proved only for a tenant that becomes a candidate without debt, at two tenants, and a tenant returning with debt can wait longer.
-- Use case 3's wait bound on the other tenants holds only in the start-time fair queueing form, in which a wait can see two shorter steps of one other tenant.
-- The DMA window proof takes the window registers as free inputs, and the host window proof at two tenants folds tenants 2 and up onto 0 and 1.
-- Mutant m68 is waived on its reason, argued from a `dprove` trace. Its proof under the array's input rules stays open at 900 s at the pnr size, and no full-size proof was tried.
-- The committed proof of m33 needs more than 13 GB at full size, so CI proves surviving proved rows at the pnr size only.
-- `make ci` takes about 46 minutes on two cores, within the 90 minutes allowed but not the half hour the requirements aim at.
-- The top-level bench compiles its own classes at `-O0`, which costs run time (`accuracy` 98 s against 82 s).
-- CI runs only the coverage build, so a test that depends on Verilator's evaluation order could pass there and fail in `make test`.
+Every known issue is listed in `dv/known_issues.txt`, one line and one reason each:
+failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
+departures from the requirements. The block is not yet released, because the DMA unit's
+layout is not finished and `make synth` and `make gate` have not run on the current RTL.
