@@ -524,7 +524,9 @@ the interrupt, and at the end it compares the whole memory image with the one th
 compressor's integer model predicts. ``make gate-rtl`` runs the same bench on the RTL in
 Verilator. Note that the script is the gate bench's own, not one of the top-level tests.
 ``make gate`` takes the netlist of the pnr flow's synthesis, runs that synthesis first
-when the netlist is missing, or takes the one that ``GATE_NETLIST`` names.
+when the netlist is missing, or takes the one that ``GATE_NETLIST`` names. The last run
+took 20 minutes for that synthesis and 11 minutes for the rest, and Icarus needed
+10.4 GB to compile the netlist, so it is not run beside a large layout.
 
 Proofs
 ======
@@ -1425,8 +1427,8 @@ Tests, proofs and CI
    * - gate-level run of the synthesized pnr-size netlist in Icarus from unknown initial
        values, one two-layer job on the gate bench's own register script
      - passed, with every control output known at every edge after reset and the memory
-       image and completion record equal to the compressor's model, 1,577 cycles in
-       891 s, earlier RTL
+       image and completion record equal to the compressor's model, 1,595 cycles
+       (1,359 from doorbell to interrupt) in 549 s of simulation
      - the synthesized netlist passes one top-level test and, started from X in Icarus,
        leaves reset with every control output known (Requirements, Verification and
        sign-off)

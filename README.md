@@ -108,4 +108,4 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 Every known issue is listed in `dv/known_issues.txt`, one line and one reason each:
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
 departures from the requirements. The block is not yet released, because the DMA unit's
-layout is not finished and `make synth` and `make gate` have not run on the current RTL.
+layout is not finished and `make synth` has not run on the current RTL.
