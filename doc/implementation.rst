@@ -39,9 +39,9 @@ against the last runs.
        state, mac, host_if, sched, job_fetch, wdec, cell, act), and the blocks
        act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +221.5 ps (wdec,
        WC), a worst hold WNS of +5.2 ps (job_fetch and wdec, BC), and no router DRC
-       violation or unrouted net. dma was routed once with no router DRC violation and
-       hold +2.8 ps on the routed wires, and its second routing after the hold repair
-       has not run.
+       violation or unrouted net. dma was routed on the current RTL with no router DRC
+       violation and hold +9.3 ps on the routed wires, and its second routing after the
+       hold repair has not finished.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -165,9 +165,9 @@ tag, and each stream lane of the activation unit is its own module (``bnp_act_la
 The DMA unit has one window check for the five read clients (the weight stream first)
 and one for the two write clients, and each write port takes client beats through a
 two-beat intake queue. The activation unit (55,887 cells after synthesis with its lanes)
-and the DMA unit (82,744 with its blocks) still stay above 40,000, because what remains is the arithmetic of one row per
-cycle and the 512-bit data paths and queues of seven clients. Those two units are laid
-out from blocks.
+and the DMA unit (82,744 with its blocks) still stay above 40,000, because what remains
+is the arithmetic of one row per cycle and the 512-bit data paths and queues of seven
+clients. Those two units are laid out from blocks.
 
 Detailed routing of the six smaller units took 13 to 44 minutes here with three or four
 threads and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder
@@ -345,7 +345,8 @@ differ from those in the parent's netlist.
 ``act`` is routed on the abstracts of its two routed lanes with every check met (see
 Results). Its clock tree is balanced to the lanes' own insertion delay, which the lane's timing
 model carries on its clock pin, so the parent's tree reaches a lane's clock pin at 139 ps
-and the parent's own flops at up to 354 ps (the skew report of the final stage). The paths between the parent and the lanes are timed through the lanes' models at both
+and the parent's own flops at up to 354 ps (the skew report of the final stage). The
+paths between the parent and the lanes are timed through the lanes' models at both
 corners. An abstract written before the block's clock tree would carry the clock pin of
 every flop on its clock port (643 fF on the lane), so only one written after routing is
 fit for a parent's clock tree.
@@ -488,22 +489,23 @@ four, and job_fetch, which ran with six.
      -
      - 9 min, 8.1 GB
    * - dma
-     - 37,757 and 3 blocks (82,744 with the blocks), 1,466 after global routing
+     - 37,757 and 3 blocks (82,744 with the blocks), 1,466 after global routing and 2
+       after routing
      - 6,159
-     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed once with
-       no router DRC violation, not finished. Global routing left no overflow, with
-       setup +7.5 ps at WC after repair on estimated wires (the reset inputs through
-       the flush logic into the feed block). Detailed routing ended with 0 violations
-       after 83 minutes, and hold on the routed wires was +2.8 ps. The repair to the
-       10 ps margin added 12 buffers on write port data pins, and the second routing
-       was stopped at its start, so setup on the routed wires and the final report
-       were not measured. An earlier detailed routing was ended by the machine's
-       memory at 17.7 GB while another unit routed beside it.
+     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed with no router
+       DRC violation, not finished. Global routing left no overflow, with setup +7.5 ps
+       at WC after repair on estimated wires, on the path from the ``tenant_flush``
+       input through a read port's offer and the read arbiter into that port's issued
+       queue. Hold on the routed wires was +9.3 ps, read per corner, and the repair to
+       the 10 ps margin added 2 buffers, which left 4 nets and no clock net to route
+       again. The second routing ran past the time of the run, so setup on the routed
+       wires and the final report are not measured. Its fill step peaked at 21.6 GB
+       with three threads.
      - +7.5 / (WC after global routing)
-     - +2.8 (routed, before the second routing)
+     - +9.3 (routed, before the second routing)
      - die 292.5 x 552.2 um, 33%
      - 2 dma_wrport of 123.19 x 158.95 um, 1 dma_wfeed of 90.42 x 90.42 um
-     - 83 min, 19.5 GB, first routing
+     - 61 min, 20.4 GB with four threads, first routing
    * - dma_wfeed
      - 19,113, 0
      - 1,744

@@ -101,7 +101,7 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| layout at 400 MHz | 10 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met (wdec: setup +221.5 / +977.2 ps, hold +67.5 / +5.2 ps at WC / BC). dma was routed once with no router DRC violation but its layout is not finished | every unit routed with every check met | `make pnr`, `make pnr-wdec`, `make pnr-host_if` |
+| layout at 400 MHz | 10 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met (wdec: setup +221.5 / +977.2 ps, hold +67.5 / +5.2 ps at WC / BC). dma was routed with no router DRC violation and hold +9.3 ps on the routed wires, but its second routing after the hold repair has not finished | every unit routed with every check met | `make pnr`, `make pnr-wdec`, `make pnr-host_if` |
 
 ## Known issues
 
