@@ -494,9 +494,9 @@ four, and job_fetch, which ran with six.
      - 6,159
      - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed with no router
        DRC violation, not finished. Global routing left no overflow, with setup +7.5 ps
-       at WC after repair on estimated wires, on the path from the ``tenant_flush``
-       input through a read port's offer and the read arbiter into that port's issued
-       queue. Hold on the routed wires was +9.3 ps, read per corner, and the repair to
+       at WC after repair on estimated wires, on a path from the ``tenant_flush``
+       input into the operand read port's issued queue, with about 20 hold buffers on
+       it. Hold on the routed wires was +9.3 ps, read per corner, and the repair to
        the 10 ps margin added 2 buffers, which left 4 nets and no clock net to route
        again. The second routing ran past the time of the run, so setup on the routed
        wires and the final report are not measured. Its fill step peaked at 21.6 GB
