@@ -495,7 +495,7 @@ four, and job_fetch, which ran with six.
      - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed with no router
        DRC violation, not finished. Global routing left no overflow, with setup +7.5 ps
        at WC after repair on estimated wires, on a path from the ``tenant_flush``
-       input into the operand read port's issued queue, with about 20 hold buffers on
+       input into the operand read port's issued queue, with 17 hold buffers on
        it. Hold on the routed wires was +9.3 ps, read per corner, and the repair to
        the 10 ps margin added 2 buffers, which left 4 nets and no clock net to route
        again. The second routing ran past the time of the run, so setup on the routed
