@@ -35,13 +35,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - 10 of 11 units routed on the current RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, wdec, cell, act), and the blocks
-       act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +221.5 ps (wdec,
+     - every unit routed on the current RTL with every check met (opbuf, contain,
+       state, mac, host_if, sched, job_fetch, wdec, cell, act and dma), and the blocks
+       act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +170.1 ps (dma,
        WC), a worst hold WNS of +5.2 ps (job_fetch and wdec, BC), and no router DRC
-       violation or unrouted net. dma was routed on the current RTL with no router DRC
-       violation and hold +9.3 ps on the routed wires, and its second routing after the
-       hold repair has not finished.
+       violation or unrouted net. Each unit ran as ``make pnr-UNIT``, and ``make pnr``
+       has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -368,8 +367,8 @@ against the clock at the unit's own flops, on the current RTL. A unit is routed 
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
-but for state, which ran with one beside another unit, wdec and host_if, which ran with
-four, and job_fetch, which ran with six.
+but for state, which ran with one beside another unit, wdec, host_if and dma, which ran
+with four (dma's fill step with three), and job_fetch, which ran with six.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -489,23 +488,21 @@ four, and job_fetch, which ran with six.
      -
      - 9 min, 8.1 GB
    * - dma
-     - 37,757 and 3 blocks (82,744 with the blocks), 1,466 after global routing and 2
-       after routing
+     - 37,757 and 3 blocks (82,744 with the blocks), 8,529 and 2 after routing
      - 6,159
-     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed with no router
-       DRC violation, not finished. Global routing left no overflow, with setup +7.5 ps
-       at WC after repair on estimated wires, on a path from the ``tenant_flush``
-       input into the operand read port's issued queue, with 17 hold buffers on
-       it. Hold on the routed wires was +9.3 ps, read per corner, and the repair to
-       the 10 ps margin added 2 buffers, which left 4 nets and no clock net to route
-       again. The second routing ran past the time of the run, so setup on the routed
-       wires and the final report are not measured. Its fill step peaked at 21.6 GB
-       with three threads.
-     - +7.5 / (WC after global routing)
-     - +9.3 (routed, before the second routing)
-     - die 292.5 x 552.2 um, 33%
+     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed, every check
+       met. Global routing left no overflow, with setup +7.5 ps at WC on estimated
+       wires, on a path from the ``tenant_flush`` input into the operand read port's
+       issued queue with 17 hold buffers on it. Hold on the routed wires was +9.3 ps,
+       and the repair to the 10 ps margin added 2 buffers. The second routing routed
+       their 4 nets again and no clock net, changed 0.25 um of wire on 9 of the 364
+       clock nets, and took hold from +10.1 to +11.2 ps.
+     - +170.1 / +660.1
+     - +60.3 / +11.2
+     - 53,882, 34%, die 292.5 x 552.2 um
      - 2 dma_wrport of 123.19 x 158.95 um, 1 dma_wfeed of 90.42 x 90.42 um
-     - 61 min, 20.4 GB with four threads, first routing
+     - 61 min, 19.5 GB with four threads, and 56 min, 22.6 GB for the fill step with
+       the second routing with three threads
    * - dma_wfeed
      - 19,113, 0
      - 1,744
@@ -528,9 +525,11 @@ four, and job_fetch, which ran with six.
      - 6 of 64 x 256
      - 21 min, 6.6 GB
 
-Ten of the eleven units and the three blocks of act and dma are routed with
-every check met, and ``make pnr`` has not passed as a whole, because the DMA unit's
-layout is not finished.
+All eleven units and the three blocks of act and dma are routed with every check met,
+each by its own ``make pnr-UNIT``. ``make pnr`` has not run as one, and a unit laid out
+before the latest change to the hold step on the routed wires keeps the figures of its
+own run. The DMA unit's fill step with the second routing took 22.6 GB of the machine's
+23.5 GB, so nothing else can run beside it.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight

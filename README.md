@@ -101,11 +101,12 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| layout at 400 MHz | 10 of 11 units and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met (wdec: setup +221.5 / +977.2 ps, hold +67.5 / +5.2 ps at WC / BC). dma was routed with no router DRC violation and hold +9.3 ps on the routed wires, but its second routing after the hold repair has not finished | every unit routed with every check met | `make pnr`, `make pnr-wdec`, `make pnr-host_if` |
+| gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model | the synthesized netlist passes a test and leaves reset with every control output known | `make gate` |
+| layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
 ## Known issues
 
 Every known issue is listed in `dv/known_issues.txt`, one line and one reason each:
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
-departures from the requirements. The block is not yet released, because the DMA unit's
-layout is not finished and `make synth` has not run on the current RTL.
+departures from the requirements. The block is not yet released, because `make synth`
+has not run on the current RTL.
