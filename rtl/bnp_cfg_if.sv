@@ -9,8 +9,20 @@ interface bnp_cfg_if;
   window_t [TENANTS-1:0][WINDOWS-1:0] window;
   bucket_cfg_t [TENANTS-1:0] bucket;
 
-  modport host(output enable, output weight, output rweight, output quantum, output window,
-               output bucket);
-  modport user(input enable, input weight, input rweight, input quantum, input window,
-               input bucket);
+  modport host(
+      output enable,
+      output weight,
+      output rweight,
+      output quantum,
+      output window,
+      output bucket
+  );
+  modport user(
+      input enable,
+      input weight,
+      input rweight,
+      input quantum,
+      input window,
+      input bucket
+  );
 endinterface

@@ -22,12 +22,39 @@ interface bnp_cnt_if;
   logic [TENANT_W-1:0] drop_tenant;
 
   modport sched(output charge_valid, output charge_tenant, output charge_cycles);
-  modport dma(output rd_valid, output rd_tenant, output rd_beats, output wr_valid,
-              output wr_tenant, output wr_beats, output deny_valid, output deny_tenant);
-  modport host(output job_valid, output job_tenant, output job_error, output drop_valid,
-               output drop_tenant);
-  modport contain(input charge_valid, input charge_tenant, input charge_cycles, input rd_valid,
-                  input rd_tenant, input rd_beats, input wr_valid, input wr_tenant,
-                  input wr_beats, input deny_valid, input deny_tenant, input job_valid,
-                  input job_tenant, input job_error, input drop_valid, input drop_tenant);
+  modport dma(
+      output rd_valid,
+      output rd_tenant,
+      output rd_beats,
+      output wr_valid,
+      output wr_tenant,
+      output wr_beats,
+      output deny_valid,
+      output deny_tenant
+  );
+  modport host(
+      output job_valid,
+      output job_tenant,
+      output job_error,
+      output drop_valid,
+      output drop_tenant
+  );
+  modport contain(
+      input charge_valid,
+      input charge_tenant,
+      input charge_cycles,
+      input rd_valid,
+      input rd_tenant,
+      input rd_beats,
+      input wr_valid,
+      input wr_tenant,
+      input wr_beats,
+      input deny_valid,
+      input deny_tenant,
+      input job_valid,
+      input job_tenant,
+      input job_error,
+      input drop_valid,
+      input drop_tenant
+  );
 endinterface

@@ -9,7 +9,14 @@ interface bnp_cstate_if;
   logic [CHUNK_W-1:0] chunk;
   logic [ACT_LANES-1:0][CELL_W-1:0] value;
 
-  modport source(output valid, output tag, output cell_index, output chunk, output value, input ready);
+  modport source(
+      output valid,
+      output tag,
+      output cell_index,
+      output chunk,
+      output value,
+      input ready
+  );
   modport sink(input valid, input tag, input cell_index, input chunk, input value, output ready);
   modport monitor(input valid, input tag, input cell_index, input chunk, input value, input ready);
 endinterface

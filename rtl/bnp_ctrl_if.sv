@@ -26,13 +26,36 @@ interface bnp_ctrl_if;
   logic quiet;
   logic wait_overrun;
 
-  modport host(output drain_req, output abort_req, output reset_req, output cpl_busy, input clear,
-               input drained, input halted, input in_reset, input idle, input quiet,
-               input wait_overrun);
-  modport contain(input drain_req, input abort_req, input reset_req, output hold, output abort,
-                  output silent, output clear, input fetch_idle, input jobs_idle, input cpl_busy,
-                  output drained, output halted, output in_reset, output idle,
-                  output quiet);
+  modport host(
+      output drain_req,
+      output abort_req,
+      output reset_req,
+      output cpl_busy,
+      input clear,
+      input drained,
+      input halted,
+      input in_reset,
+      input idle,
+      input quiet,
+      input wait_overrun
+  );
+  modport contain(
+      input drain_req,
+      input abort_req,
+      input reset_req,
+      output hold,
+      output abort,
+      output silent,
+      output clear,
+      input fetch_idle,
+      input jobs_idle,
+      input cpl_busy,
+      output drained,
+      output halted,
+      output in_reset,
+      output idle,
+      output quiet
+  );
   modport fetch(input hold, input clear, output fetch_idle);
   modport sched(input abort, input silent, input clear, output jobs_idle, output wait_overrun);
 endinterface

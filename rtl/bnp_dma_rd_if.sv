@@ -11,12 +11,33 @@ interface bnp_dma_rd_if;
   logic beat_last;
   dma_err_e beat_err;
 
-  modport client(output req_valid, output req, input req_ready, input beat_valid,
-                 input beat_data, input beat_last, input beat_err);
+  modport client(
+      output req_valid,
+      output req,
+      input req_ready,
+      input beat_valid,
+      input beat_data,
+      input beat_last,
+      input beat_err
+  );
 
-  modport dma(input req_valid, input req, output req_ready, output beat_valid, output beat_data,
-              output beat_last, output beat_err);
+  modport dma(
+      input req_valid,
+      input req,
+      output req_ready,
+      output beat_valid,
+      output beat_data,
+      output beat_last,
+      output beat_err
+  );
 
-  modport monitor(input req_valid, input req, input req_ready, input beat_valid, input beat_data,
-                  input beat_last, input beat_err);
+  modport monitor(
+      input req_valid,
+      input req,
+      input req_ready,
+      input beat_valid,
+      input beat_data,
+      input beat_last,
+      input beat_err
+  );
 endinterface

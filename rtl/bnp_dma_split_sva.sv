@@ -4,12 +4,12 @@
 module bnp_dma_split_sva
   import bnp_pkg::*;
 #(
-    parameter bit WRITE = 1'b0,
-    parameter int DEPTH = 4,
-    localparam int PTR_W = $clog2(DEPTH),
-    localparam int ADDR_W = AXI_ADDR_W - BEAT_SHIFT,
+    parameter  bit WRITE   = 1'b0,
+    parameter  int DEPTH   = 4,
+    localparam int PTR_W   = $clog2(DEPTH),
+    localparam int ADDR_W  = AXI_ADDR_W - BEAT_SHIFT,
     localparam int BURST_W = $clog2(AXI_MAX_BEATS),
-    localparam int PAGE_W = PAGE_4K_SHIFT - BEAT_SHIFT,
+    localparam int PAGE_W  = PAGE_4K_SHIFT - BEAT_SHIFT,
     localparam int GHOST_W = 2 * ADDR_W + 1
 ) (
     input logic clk,
@@ -17,14 +17,14 @@ module bnp_dma_split_sva
 
     input window_t [TENANTS-1:0][WINDOWS-1:0] window,
 
-    input logic                         check_valid,
-    input logic    [      ADDR_W-1:0]   check_addr,
-    input logic    [     BURST_W-1:0]   check_beats_m1,
-    input logic    [    TENANT_W-1:0]   check_tenant,
-    input window_t [     WINDOWS-1:0]   check_window,
-    input logic    [      PAGE_W-1:0]   check_end_low,
-    input logic                         allowed,
-    input logic                         served,
+    input logic                   check_valid,
+    input logic    [  ADDR_W-1:0] check_addr,
+    input logic    [ BURST_W-1:0] check_beats_m1,
+    input logic    [TENANT_W-1:0] check_tenant,
+    input window_t [ WINDOWS-1:0] check_window,
+    input logic    [  PAGE_W-1:0] check_end_low,
+    input logic                   allowed,
+    input logic                   served,
 
     input logic               burst_valid,
     input logic [ ADDR_W-1:0] burst_addr,
@@ -89,8 +89,8 @@ module bnp_dma_split_sva
   a_head_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     burst_valid && !burst_denied |-> bnp_dma_window_pkg::contained(
-        head_ghost, burst_addr, burst_beats_m1
-    ));
+      head_ghost, burst_addr, burst_beats_m1
+  ));
 
 endmodule
 

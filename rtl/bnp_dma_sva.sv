@@ -57,11 +57,13 @@ module bnp_dma_sva
 
   // every burst on the bus lies inside the window of its tenant that admitted it
   a_ar_window :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
-    arvalid |-> contained(ar_ghost, araddr[AXI_ADDR_W-1:BEAT_SHIFT], arlen[BURST_W-1:0]));
+  assert property (@(posedge clk) disable iff (!axi_rst_n) arvalid |-> contained(
+      ar_ghost, araddr[AXI_ADDR_W-1:BEAT_SHIFT], arlen[BURST_W-1:0]
+  ));
   a_aw_window :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
-    awvalid |-> contained(aw_ghost, awaddr[AXI_ADDR_W-1:BEAT_SHIFT], awlen[BURST_W-1:0]));
+  assert property (@(posedge clk) disable iff (!axi_rst_n) awvalid |-> contained(
+      aw_ghost, awaddr[AXI_ADDR_W-1:BEAT_SHIFT], awlen[BURST_W-1:0]
+  ));
 
   // valid and payload held until accepted
   a_ar_hold :
@@ -131,43 +133,43 @@ module bnp_dma_sva
 endmodule
 
 bind bnp_dma bnp_dma_sva u_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .axi_rst_n   (axi_rst_n),
-    .arvalid     (m_axi_arvalid),
-    .arready     (m_axi_arready),
-    .arid        (m_axi_arid),
-    .araddr      (m_axi_araddr),
-    .arlen       (m_axi_arlen),
-    .awvalid     (m_axi_awvalid),
-    .awready     (m_axi_awready),
-    .awid        (m_axi_awid),
-    .awaddr      (m_axi_awaddr),
-    .awlen       (m_axi_awlen),
-    .wvalid      (m_axi_wvalid),
-    .wready      (m_axi_wready),
-    .wdata       (m_axi_wdata),
-    .wstrb       (m_axi_wstrb),
-    .wlast       (m_axi_wlast),
-    .rready      (m_axi_rready),
-    .bready      (m_axi_bready),
-    .quiet       (quiet),
-    .ar_load     (ar_load),
-    .aw_load     (aw_load),
-    .reads_open  (u_issue.reads_open),
-    .writes_open (u_issue.writes_open),
-    .rd_grant    (rd_grant),
-    .wr_grant    (wr_grant),
+    .clk(clk),
+    .rst_n(rst_n),
+    .axi_rst_n(axi_rst_n),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .arid(m_axi_arid),
+    .araddr(m_axi_araddr),
+    .arlen(m_axi_arlen),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awid(m_axi_awid),
+    .awaddr(m_axi_awaddr),
+    .awlen(m_axi_awlen),
+    .wvalid(m_axi_wvalid),
+    .wready(m_axi_wready),
+    .wdata(m_axi_wdata),
+    .wstrb(m_axi_wstrb),
+    .wlast(m_axi_wlast),
+    .rready(m_axi_rready),
+    .bready(m_axi_bready),
+    .quiet(quiet),
+    .ar_load(ar_load),
+    .aw_load(aw_load),
+    .reads_open(u_issue.reads_open),
+    .writes_open(u_issue.writes_open),
+    .rd_grant(rd_grant),
+    .wr_grant(wr_grant),
     .tenant_flush(dmactl.tenant_flush),
-    .ar_tenant   (u_issue.ar_tenant),
-    .aw_tenant   (aw_tenant),
-    .rd_ghost    ({
+    .ar_tenant(u_issue.ar_tenant),
+    .aw_tenant(aw_tenant),
+    .rd_ghost({
       u_state_rd_window_sva.head_ghost,
       u_operand_window_sva.head_ghost,
       u_bias_window_sva.head_ghost,
       u_weight_window_sva.head_ghost,
       u_desc_window_sva.head_ghost
     }),
-    .wr_ghost    ({u_cpl_sva.head_ghost, u_state_wr_sva.head_ghost}),
-    .aw_client   (aw_client)
+    .wr_ghost({u_cpl_sva.head_ghost, u_state_wr_sva.head_ghost}),
+    .aw_client(aw_client)
 );

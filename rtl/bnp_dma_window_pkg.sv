@@ -9,8 +9,7 @@ package bnp_dma_window_pkg;
 
   // Ghost record {found, base, limit} in 64-byte granules; a burst is contained when
   // it lies from its first to its last granule inside the window and in one 4 KB page
-  function automatic logic contained(input logic [GHOST_W-1:0] ghost,
-                                     input logic [ADDR_W-1:0] addr,
+  function automatic logic contained(input logic [GHOST_W-1:0] ghost, input logic [ADDR_W-1:0] addr,
                                      input logic [BURST_W-1:0] beats_m1);
     logic found;
     logic [ADDR_W-1:0] base;

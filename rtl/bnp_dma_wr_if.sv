@@ -15,13 +15,42 @@ interface bnp_dma_wr_if;
   logic resp_valid;
   dma_err_e resp_err;
 
-  modport client(output req_valid, output req, input req_ready, output data_valid,
-                 input data_ready, output data, output strb, output data_last, input resp_valid,
-                 input resp_err);
+  modport client(
+      output req_valid,
+      output req,
+      input req_ready,
+      output data_valid,
+      input data_ready,
+      output data,
+      output strb,
+      output data_last,
+      input resp_valid,
+      input resp_err
+  );
 
-  modport dma(input req_valid, input req, output req_ready, input data_valid, output data_ready,
-              input data, input strb, input data_last, output resp_valid, output resp_err);
+  modport dma(
+      input req_valid,
+      input req,
+      output req_ready,
+      input data_valid,
+      output data_ready,
+      input data,
+      input strb,
+      input data_last,
+      output resp_valid,
+      output resp_err
+  );
 
-  modport monitor(input req_valid, input req, input req_ready, input data_valid, input data_ready,
-                  input data, input strb, input data_last, input resp_valid, input resp_err);
+  modport monitor(
+      input req_valid,
+      input req,
+      input req_ready,
+      input data_valid,
+      input data_ready,
+      input data,
+      input strb,
+      input data_last,
+      input resp_valid,
+      input resp_err
+  );
 endinterface

@@ -151,17 +151,17 @@ module bnp_dma_wrport
   assign take = port.data_valid && port.data_ready;
 
   // buffer fill, a beat passing the empty intake queue straight to its bank
-  logic [BEAT_PTR_W-1:0] fill_ptr;
-  logic [BEAT_PTR_W-1:0] drain_ptr;
-  logic [  BEAT_PTR_W:0] used;
-  logic [   BURST_W-1:0] fill_beat;
-  logic                  ready_full;
-  logic                  fill_valid;
-  entry_t                fill_entry;
-  logic                  store;
-  logic                  discard;
-  logic                  skip;
-  logic [  BEAT_PTR_W:0] skip_beats;
+  logic   [BEAT_PTR_W-1:0] fill_ptr;
+  logic   [BEAT_PTR_W-1:0] drain_ptr;
+  logic   [  BEAT_PTR_W:0] used;
+  logic   [   BURST_W-1:0] fill_beat;
+  logic                    ready_full;
+  logic                    fill_valid;
+  entry_t                  fill_entry;
+  logic                    store;
+  logic                    discard;
+  logic                    skip;
+  logic   [  BEAT_PTR_W:0] skip_beats;
 
   assign fill_valid = !intake_empty || port.data_valid;
   assign fill_entry = intake_empty ? {port.strb, port.data} : intake_head;

@@ -52,8 +52,9 @@ module bnp_dma_wrport_sva
 
   // a burst with its data in keeps the window that admitted it
   a_head_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid && !head_denied |-> contained(head_ghost, head_addr, head_beats_m1));
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !head_denied |-> contained(
+      head_ghost, head_addr, head_beats_m1
+  ));
 
   // the drain side reads only buffered beats
   a_drain :

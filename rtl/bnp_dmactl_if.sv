@@ -12,12 +12,43 @@ interface bnp_dmactl_if;
   logic quiet;
   logic [TENANTS-1:0] tenant_flush;
 
-  modport sched(output take_valid, output take_tenant, output take_bytes, input bucket_ok,
-                input slot_busy, input tenant_busy, input quiet);
-  modport dma(input take_valid, input take_tenant, input take_bytes, output bucket_ok,
-              output slot_busy, output tenant_busy, output quiet, input tenant_flush);
-  modport contain(input take_valid, input take_tenant, input take_bytes, input bucket_ok,
-                  input slot_busy, input tenant_busy, input quiet, output tenant_flush);
-  modport monitor(input take_valid, input take_tenant, input take_bytes, input bucket_ok,
-                  input slot_busy, input tenant_busy, input quiet, input tenant_flush);
+  modport sched(
+      output take_valid,
+      output take_tenant,
+      output take_bytes,
+      input bucket_ok,
+      input slot_busy,
+      input tenant_busy,
+      input quiet
+  );
+  modport dma(
+      input take_valid,
+      input take_tenant,
+      input take_bytes,
+      output bucket_ok,
+      output slot_busy,
+      output tenant_busy,
+      output quiet,
+      input tenant_flush
+  );
+  modport contain(
+      input take_valid,
+      input take_tenant,
+      input take_bytes,
+      input bucket_ok,
+      input slot_busy,
+      input tenant_busy,
+      input quiet,
+      output tenant_flush
+  );
+  modport monitor(
+      input take_valid,
+      input take_tenant,
+      input take_bytes,
+      input bucket_ok,
+      input slot_busy,
+      input tenant_busy,
+      input quiet,
+      input tenant_flush
+  );
 endinterface

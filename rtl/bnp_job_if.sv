@@ -16,10 +16,30 @@ interface bnp_job_if;
   logic [TENANT_W-1:0] free_tenant;
   logic [SLOT_W-1:0] free_slot;
 
-  modport fetch(output start_valid, input start_ready, output start_tenant, output start_slot,
-                output start_info, output start_status, output start_field, output start_layer,
-                input free_valid, input free_tenant, input free_slot);
-  modport sched(input start_valid, output start_ready, input start_tenant, input start_slot,
-                input start_info, input start_status, input start_field, input start_layer,
-                output free_valid, output free_tenant, output free_slot);
+  modport fetch(
+      output start_valid,
+      input start_ready,
+      output start_tenant,
+      output start_slot,
+      output start_info,
+      output start_status,
+      output start_field,
+      output start_layer,
+      input free_valid,
+      input free_tenant,
+      input free_slot
+  );
+  modport sched(
+      input start_valid,
+      output start_ready,
+      input start_tenant,
+      input start_slot,
+      input start_info,
+      input start_status,
+      input start_field,
+      input start_layer,
+      output free_valid,
+      output free_tenant,
+      output free_slot
+  );
 endinterface

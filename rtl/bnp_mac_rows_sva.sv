@@ -13,29 +13,29 @@ module bnp_mac_rows_sva
     input logic [TAG_W-1:0] cmd_tag,
 
     // Groups taken, the skid and issue registers, and the read stages
-    input logic                   grp_valid,
-    input logic                   grp_ready,
-    input wgroup_t                group,
-    input logic                   spare_valid,
-    input logic                   s0_take,
-    input logic                   s0_fire,
-    input logic                   s0_eor,
-    input row_meta_t              s0_row,
-    input logic [PIPE_STAGES-1:0] stage_valid,
+    input logic                        grp_valid,
+    input logic                        grp_ready,
+    input wgroup_t                     group,
+    input logic                        spare_valid,
+    input logic                        s0_take,
+    input logic                        s0_fire,
+    input logic                        s0_eor,
+    input row_meta_t                   s0_row,
+    input logic      [PIPE_STAGES-1:0] stage_valid,
 
     // Accumulate stage
-    input logic [TAG_W-1:0] acc_tag,
-    input logic             acc_sor,
-    input logic             acc_eor,
-    input row_meta_t        acc_meta,
+    input logic      [TAG_W-1:0] acc_tag,
+    input logic                  acc_sor,
+    input logic                  acc_eor,
+    input row_meta_t             acc_meta,
 
     input logic      row_valid,
     input logic      row_ready,
     input row_meta_t row_meta,
 
-    input logic             done_valid,
-    input logic [TAG_W-1:0] done_tag,
-    input status_e          done_status
+    input logic                done_valid,
+    input logic    [TAG_W-1:0] done_tag,
+    input status_e             done_status
 );
 
   localparam int GIVEN_W = K_W;
@@ -85,9 +85,9 @@ module bnp_mac_rows_sva
       acc_open  <= 1'b0;
       acc_count <= '0;
     end else if (acc_valid) begin
-      acc_open <= !acc_eor;
-      run_tag <= acc_tag;
-      run_meta <= acc_meta;
+      acc_open  <= !acc_eor;
+      run_tag   <= acc_tag;
+      run_meta  <= acc_meta;
       acc_count <= acc_next;
     end
   end
@@ -127,9 +127,7 @@ module bnp_mac_rows_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_acc_same_row :
+  default disable iff (!rst_n); a_acc_same_row :
   assert property (acc_valid && !acc_sor |-> acc_open && acc_tag == run_tag && acc_meta == run_meta);
   a_acc_given :
   assert property (acc_valid |-> acc_next == stage_given[PIPE_STAGES-1]);
@@ -143,27 +141,27 @@ endmodule
 bind bnp_mac bnp_mac_rows_sva #(
     .PIPE_STAGES(PIPE_STAGES)
 ) u_rows_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cmd_valid   (step.cmd_valid && step.cmd_ready),
-    .cmd_tag     (step.cmd.tag),
-    .grp_valid   (grp.valid),
-    .grp_ready   (grp.ready),
-    .group       (grp.group),
-    .spare_valid (spare_valid),
-    .s0_take     (s0_take),
-    .s0_fire     (s0_fire),
-    .s0_eor      (s0.eor),
-    .s0_row      (s0.row),
-    .stage_valid (stage_valid),
-    .acc_tag     (stage[PIPE_STAGES-1].tag),
-    .acc_sor     (stage[PIPE_STAGES-1].sor),
-    .acc_eor     (stage[PIPE_STAGES-1].eor),
-    .acc_meta    (stage[PIPE_STAGES-1].meta),
-    .row_valid   (row.valid),
-    .row_ready   (row.ready),
-    .row_meta    (row.meta),
-    .done_valid  (step.done_valid),
-    .done_tag    (step.done_tag),
-    .done_status (step.done_status)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_valid  (step.cmd_valid && step.cmd_ready),
+    .cmd_tag    (step.cmd.tag),
+    .grp_valid  (grp.valid),
+    .grp_ready  (grp.ready),
+    .group      (grp.group),
+    .spare_valid(spare_valid),
+    .s0_take    (s0_take),
+    .s0_fire    (s0_fire),
+    .s0_eor     (s0.eor),
+    .s0_row     (s0.row),
+    .stage_valid(stage_valid),
+    .acc_tag    (stage[PIPE_STAGES-1].tag),
+    .acc_sor    (stage[PIPE_STAGES-1].sor),
+    .acc_eor    (stage[PIPE_STAGES-1].eor),
+    .acc_meta   (stage[PIPE_STAGES-1].meta),
+    .row_valid  (row.valid),
+    .row_ready  (row.ready),
+    .row_meta   (row.meta),
+    .done_valid (step.done_valid),
+    .done_tag   (step.done_tag),
+    .done_status(step.done_status)
 );

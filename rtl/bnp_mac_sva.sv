@@ -67,9 +67,17 @@ module bnp_mac_sva
   a_read_proj :
   assert property (rd_valid && s0_phase == PH_PROJ |-> proj_ready && proj_tag == s0_tag);
   a_read_gate_before :
-  assert property (rd_valid && s0_phase == PH_GATE |-> $past(gate_ready) && $past(gate_tag) == s0_tag);
+  assert property (rd_valid && s0_phase == PH_GATE |-> $past(
+      gate_ready
+  ) && $past(
+      gate_tag
+  ) == s0_tag);
   a_read_proj_before :
-  assert property (rd_valid && s0_phase == PH_PROJ |-> $past(proj_ready) && $past(proj_tag) == s0_tag);
+  assert property (rd_valid && s0_phase == PH_PROJ |-> $past(
+      proj_ready
+  ) && $past(
+      proj_tag
+  ) == s0_tag);
   a_read_fire :
   assert property (rd_valid == s0_fire);
   a_end_read :
@@ -79,7 +87,7 @@ module bnp_mac_sva
 
   // A row reaches the bias stage PIPE_STAGES + 1 cycles after the read of its last group
   a_row_latency :
-  assert property (s0_fire && s0_eor |-> ##(PIPE_STAGES + 1) bias_valid);
+  assert property (s0_fire && s0_eor |-> ##(PIPE_STAGES+1) bias_valid);
   a_row_latency_back :
   assert property (bias_valid |-> $past(s0_fire && s0_eor, PIPE_STAGES + 1));
 

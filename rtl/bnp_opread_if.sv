@@ -23,18 +23,51 @@ interface bnp_opread_if;
   logic proj_end;
   logic [TAG_W-1:0] end_tag;
 
-  modport array(output rd_valid, output rd_half, output rd_offset, input rd_data,
-                input gate_ready, input gate_tag, input gate_half, input proj_ready,
-                input proj_tag, input proj_half, output gate_end, output proj_end,
-                output end_tag);
+  modport array(
+      output rd_valid,
+      output rd_half,
+      output rd_offset,
+      input rd_data,
+      input gate_ready,
+      input gate_tag,
+      input gate_half,
+      input proj_ready,
+      input proj_tag,
+      input proj_half,
+      output gate_end,
+      output proj_end,
+      output end_tag
+  );
 
-  modport buffer(input rd_valid, input rd_half, input rd_offset, output rd_data,
-                 output gate_ready, output gate_tag, output gate_half, output proj_ready,
-                 output proj_tag, output proj_half, input gate_end, input proj_end,
-                 input end_tag);
+  modport buffer(
+      input rd_valid,
+      input rd_half,
+      input rd_offset,
+      output rd_data,
+      output gate_ready,
+      output gate_tag,
+      output gate_half,
+      output proj_ready,
+      output proj_tag,
+      output proj_half,
+      input gate_end,
+      input proj_end,
+      input end_tag
+  );
 
-  modport monitor(input rd_valid, input rd_half, input rd_offset, input rd_data,
-                  input gate_ready, input gate_tag, input gate_half, input proj_ready,
-                  input proj_tag, input proj_half, input gate_end, input proj_end,
-                  input end_tag);
+  modport monitor(
+      input rd_valid,
+      input rd_half,
+      input rd_offset,
+      input rd_data,
+      input gate_ready,
+      input gate_tag,
+      input gate_half,
+      input proj_ready,
+      input proj_tag,
+      input proj_half,
+      input gate_end,
+      input proj_end,
+      input end_tag
+  );
 endinterface

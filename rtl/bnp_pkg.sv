@@ -152,7 +152,7 @@ package bnp_pkg;
   typedef enum logic [1:0] {
     RK_GATE = 2'd0,
     RK_PROJ = 2'd1,
-    RK_FC = 2'd2
+    RK_FC   = 2'd2
   } row_kind_e;
 
   typedef enum logic [0:0] {
@@ -207,10 +207,10 @@ package bnp_pkg;
   // Units that report per step
   typedef enum logic [2:0] {
     U_OPBUF = 3'd0,
-    U_WDEC = 3'd1,
-    U_MAC = 3'd2,
-    U_ACT = 3'd3,
-    U_CELL = 3'd4,
+    U_WDEC  = 3'd1,
+    U_MAC   = 3'd2,
+    U_ACT   = 3'd3,
+    U_CELL  = 3'd4,
     U_STATE = 3'd5
   } step_unit_e;
   localparam int STEP_UNITS = 6;
@@ -266,9 +266,9 @@ package bnp_pkg;
   // Model header, 64 bytes
   typedef struct packed {
     logic [439:0] reserved;
-    logic [7:0] layers;
-    logic [31:0] version;
-    logic [31:0] magic;
+    logic [7:0]   layers;
+    logic [31:0]  version;
+    logic [31:0]  magic;
   } model_hdr_t;
 
   // Layer descriptor, 128 bytes; gate_rq index is 2 * gate + part
@@ -447,7 +447,7 @@ package bnp_pkg;
   endfunction
 
   function automatic logic [JSLOT_W-1:0] job_slot(input logic [TENANT_W-1:0] tenant,
-                                                 input logic [SLOT_W-1:0] slot);
+                                                  input logic [SLOT_W-1:0] slot);
     return {tenant, slot};
   endfunction
 

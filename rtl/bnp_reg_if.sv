@@ -12,8 +12,24 @@ interface bnp_reg_if;
   logic [LITE_DATA_W-1:0] resp_rdata;
   logic resp_err;
 
-  modport host(output req_valid, output req_write, output req_addr, output req_wdata,
-               output req_wstrb, input resp_valid, input resp_rdata, input resp_err);
-  modport target(input req_valid, input req_write, input req_addr, input req_wdata,
-                 input req_wstrb, output resp_valid, output resp_rdata, output resp_err);
+  modport host(
+      output req_valid,
+      output req_write,
+      output req_addr,
+      output req_wdata,
+      output req_wstrb,
+      input resp_valid,
+      input resp_rdata,
+      input resp_err
+  );
+  modport target(
+      input req_valid,
+      input req_write,
+      input req_addr,
+      input req_wdata,
+      input req_wstrb,
+      output resp_valid,
+      output resp_rdata,
+      output resp_err
+  );
 endinterface

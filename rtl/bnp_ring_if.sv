@@ -14,8 +14,24 @@ interface bnp_ring_if;
   logic advance_valid;
   logic [TENANT_W-1:0] advance_tenant;
 
-  modport host(output base, output head, output pending, output cpl_room, input take_valid,
-               input take_tenant, input advance_valid, input advance_tenant);
-  modport fetch(input base, input head, input pending, input cpl_room, output take_valid,
-                output take_tenant, output advance_valid, output advance_tenant);
+  modport host(
+      output base,
+      output head,
+      output pending,
+      output cpl_room,
+      input take_valid,
+      input take_tenant,
+      input advance_valid,
+      input advance_tenant
+  );
+  modport fetch(
+      input base,
+      input head,
+      input pending,
+      input cpl_room,
+      output take_valid,
+      output take_tenant,
+      output advance_valid,
+      output advance_tenant
+  );
 endinterface

@@ -14,9 +14,9 @@ module bnp_wdec_rows_sva
     input logic    grp_ready,
     input wgroup_t group,
 
-    input logic             done_valid,
-    input logic [TAG_W-1:0] done_tag,
-    input status_e          done_status
+    input logic                done_valid,
+    input logic    [TAG_W-1:0] done_tag,
+    input status_e             done_status
 );
 
   layer_type_e [STEP_TAGS-1:0] ltype;
@@ -46,21 +46,21 @@ module bnp_wdec_rows_sva
   logic in_take;
   logic [STEP_TAGS-1:0] in_final;
 
-  assign in_take = grp_valid && grp_ready;
-  assign in_next = group.sor ? K_W'(1) : in_count + 1'b1;
+  assign in_take   = grp_valid && grp_ready;
+  assign in_next   = group.sor ? K_W'(1) : in_count + 1'b1;
   assign in_groups = (group.phase == PH_PROJ) ? proj_groups[group.tag] : gate_groups[group.tag];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_open <= 1'b0;
+      in_open  <= 1'b0;
       in_count <= '0;
       in_final <= '0;
     end else begin
       if (in_take) begin
-        in_open <= !group.eor;
-        in_tag <= group.tag;
+        in_open  <= !group.eor;
+        in_tag   <= group.tag;
         in_phase <= group.phase;
-        in_meta <= group.row;
+        in_meta  <= group.row;
         in_count <= in_next;
         if (group.eor && group.row.last &&
             ((group.phase == PH_PROJ) || (ltype[group.tag] != LT_PLSTM))) begin
@@ -94,15 +94,15 @@ module bnp_wdec_rows_sva
     expect_meta.tag = tag;
     expect_phase = row_proj[tag] ? PH_PROJ : PH_GATE;
     if (row_proj[tag]) begin
-      expect_meta.kind = RK_PROJ;
-      expect_meta.gate = '0;
+      expect_meta.kind  = RK_PROJ;
+      expect_meta.gate  = '0;
       expect_meta.index = row_count[tag];
-      expect_meta.last = row_count[tag] == proj_rows[tag] - 1'b1;
+      expect_meta.last  = row_count[tag] == proj_rows[tag] - 1'b1;
     end else begin
-      expect_meta.kind = (ltype[tag] == LT_FC) ? RK_FC : RK_GATE;
-      expect_meta.gate = row_gate[tag];
+      expect_meta.kind  = (ltype[tag] == LT_FC) ? RK_FC : RK_GATE;
+      expect_meta.gate  = row_gate[tag];
       expect_meta.index = (ltype[tag] == LT_FC) ? row_count[tag] : row_cell[tag];
-      expect_meta.last = row_count[tag] == gate_rows[tag] - 1'b1;
+      expect_meta.last  = row_count[tag] == gate_rows[tag] - 1'b1;
     end
   end
 
@@ -132,9 +132,7 @@ module bnp_wdec_rows_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_in_same_row :
+  default disable iff (!rst_n); a_in_same_row :
   assert property (in_take && !group.sor |->
       in_open && group.tag == in_tag && group.phase == in_phase && group.row == in_meta);
   a_in_count :
