@@ -354,6 +354,20 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
    * - ``desc_fields``
      - one invalid job for each field code of the validation table, then a clean job,
        with the error and job counters
+   * - ``desc_rules``
+     - the validation rules that ``desc_fields`` leaves out, on a stack of a projected LSTM,
+       a GRU, an LSTM and an FC layer. Several invalid fields in one job report the first in
+       table order, so a bad ``reset_mask`` comes before a bad ``model_ptr`` and the second
+       ``in_width`` rule after ``proj``. The record names the layer of the failing field, no
+       burst but the descriptor reads and the record goes out, and four jobs with shifts of
+       unused pairs, projection pointers of other layer types and one active stream run
+       bit-exact.
+   * - ``irq_masks``
+     - each interrupt cause with the other one masked. Clean records with only ``ERR`` enabled
+       and dropped doorbell or consumer writes with only ``CPL`` enabled keep ``irq`` low. A
+       second error record or dropped doorbell sets ``ERR`` again while its ``ERR_STATUS`` bit
+       is still set, enable writes with a cause pending move ``irq`` at once, and a tenant
+       reset takes ``irq`` low.
    * - ``window_perms``
      - one tenant's space split into four windows by region and direction, with each
        permission taken away in turn. Denied output, state, model and descriptor
