@@ -366,8 +366,8 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
      - each interrupt cause with the other one masked. Clean records with only ``ERR`` enabled
        and dropped doorbell or consumer writes with only ``CPL`` enabled keep ``irq`` low. A
        second error record or dropped doorbell sets ``ERR`` again while its ``ERR_STATUS`` bit
-       is still set, enable writes with a cause pending move ``irq`` at once, and a tenant
-       reset takes ``irq`` low.
+       is still set, an enable written with a cause pending moves ``irq`` within four cycles,
+       and a tenant reset takes ``irq`` low.
    * - ``window_perms``
      - one tenant's space split into four windows by region and direction, with each
        permission taken away in turn. Denied output, state, model and descriptor

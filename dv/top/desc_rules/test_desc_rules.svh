@@ -46,7 +46,6 @@ if (1) begin : desc_rules
   int codes[$];
   int layers[$];
   poke_t pokes[$];
-  longint unsigned tail_bits = 0;
 
   // A case expects its field code and layer from the validation table; code 0 runs clean
   function automatic void add(string name, int code, int layer);
