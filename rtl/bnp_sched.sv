@@ -36,6 +36,8 @@ module bnp_sched
   field_e slot_field[JOB_SLOTS];
   logic [JOB_SLOTS-1:0][LAYER_W-1:0] slot_err_layer;
   logic [JOB_SLOTS-1:0][FRAME_W-1:0] slot_err_frame;
+  logic [JOB_SLOTS-1:0] slot_aborted;
+  logic [JOB_SLOTS-1:0] abort_slots;
   logic [JOB_SLOTS-1:0] slot_abort;
   logic [JOB_SLOTS-1:0] slot_silent;
   logic [JOB_SLOTS-1:0] slot_open;
@@ -137,6 +139,7 @@ module bnp_sched
     if (!rst_n) begin
       slot_valid <= '0;
       slot_stop <= '0;
+      slot_aborted <= '0;
       slot_job_id <= '0;
       slot_err_layer <= '0;
       slot_err_frame <= '0;
@@ -145,6 +148,7 @@ module bnp_sched
         slot_field[s]  <= FLD_NONE;
       end
     end else begin
+      slot_aborted <= slot_aborted | (slot_valid & abort_slots);
       if (failure_valid && slot_valid[failure_jslot] && !slot_stop[failure_jslot]) begin
         slot_stop[failure_jslot] <= 1'b1;
         slot_status[failure_jslot] <= failure_status;
@@ -155,6 +159,7 @@ module bnp_sched
       if (start_accept) begin
         slot_valid[start_jslot] <= 1'b1;
         slot_stop[start_jslot] <= job.start_status != ST_OK;
+        slot_aborted[start_jslot] <= 1'b0;
         slot_job_id[start_jslot] <= job.start_info.job_id;
         slot_status[start_jslot] <= job.start_status;
         slot_field[start_jslot] <= job.start_field;
@@ -169,8 +174,9 @@ module bnp_sched
     end
   end
 
-  // A job whose record is already presented stays closed, even if its abort is
-  // withdrawn in the meantime
+  // A job that held its slot while its tenant's ABORT was set ends aborted, even if
+  // ABORT is cleared before its end. A job whose record is already presented stays
+  // closed, even if its abort is withdrawn in the meantime.
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
       has_job[t] = |slot_valid[SLOTS*t+:SLOTS];
@@ -178,7 +184,8 @@ module bnp_sched
       tenant_ok[t] = tenant_work[t] && dmactl.bucket_ok[t];
     end
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      slot_abort[s] = ctrl.abort[s/SLOTS];
+      abort_slots[s] = ctrl.abort[s/SLOTS];
+      slot_abort[s] = abort_slots[s] || slot_aborted[s];
       slot_silent[s] = ctrl.silent[s/SLOTS];
       slot_open[s] = slot_valid[s] && !slot_stop[s] && !slot_abort[s] && !slot_failing[s]
           && !(cpl_valid_q && (cpl_jslot_q == JSLOT_W'(s)));

@@ -97,6 +97,9 @@ module tb_sched;
 
   // Model of the jobs and the board
   bit job_valid[JOB_SLOTS];
+  bit valid_at_edge[JOB_SLOTS];
+  // A job that held its slot while its tenant's ABORT was set ends aborted
+  bit aborted_m[JOB_SLOTS];
   int unsigned job_id_of[JOB_SLOTS];
   int job_frames_of[JOB_SLOTS];
   int job_layers_of[JOB_SLOTS];
@@ -117,6 +120,7 @@ module tb_sched;
   int jobs_ended = 0;
   int jobs_failed = 0;
   int jobs_aborted = 0;
+  int late_aborts = 0;
   int jobs_silent = 0;
 
   // Model of the tags
@@ -216,7 +220,7 @@ module tb_sched;
     best_key = 0;
     layer = 0;
     frame = 0;
-    if (!job_valid[s] || job_stopped[s] || ctrl.abort[tenant_of(s)]) return 1'b0;
+    if (!job_valid[s] || job_stopped[s] || ctrl.abort[tenant_of(s)] || aborted_m[s]) return 1'b0;
     for (int l = 0; l < job_layers_of[s]; l++) begin
       bit ready;
       ready = !in_flight_m[s][l] && (frames_done_m[s][l] < job_frames_of[s]);
@@ -334,6 +338,7 @@ module tb_sched;
   task automatic model_reset();
     for (int s = 0; s < JOB_SLOTS; s++) begin
       job_valid[s]   = 1'b0;
+      aborted_m[s]   = 1'b0;
       job_stopped[s] = 1'b0;
       fetch_free[s]  = 1'b1;
       busy_until[s]  = 0;
@@ -387,6 +392,7 @@ module tb_sched;
     if (!job_valid[s]) fail($sformatf("dispatch to empty slot %0d", s));
     if (job_stopped[s]) fail($sformatf("dispatch of stopped job in slot %0d", s));
     if (ctrl.abort[t]) fail($sformatf("dispatch of aborted tenant %0d", t));
+    if (aborted_m[s]) fail($sformatf("dispatch of aborted job in slot %0d", s));
     if (cfg.weight[t] == 0) fail($sformatf("dispatch of tenant %0d with weight 0", t));
     if (!dmactl.bucket_ok[t]) fail($sformatf("dispatch of tenant %0d with bucket low", t));
     if (l >= job_layers_of[s] || in_flight_m[s][l] || frames_done_m[s][l] != f
@@ -569,7 +575,7 @@ module tb_sched;
         int s;
         s = tag_slot_m[k];
         if (tag_killed_m[k]) fail($sformatf("tag %0d killed twice", k));
-        if (!tag_failed_m[k] && !job_stopped[s] && !abort_prev[tenant_of(
+        if (!tag_failed_m[k] && !job_stopped[s] && !aborted_m[s] && !abort_prev[tenant_of(
                 s
             )] && !ctrl.abort[tenant_of(
                 s
@@ -592,7 +598,7 @@ module tb_sched;
       int s;
       s = tag_slot_m[k];
       if (tag_busy_m[k] && !tag_killed_m[k] && !(&tag_reported_m[k])
-          && (tag_failed_m[k] || job_stopped[s] || ctrl.abort[tenant_of(
+          && (tag_failed_m[k] || job_stopped[s] || aborted_m[s] || ctrl.abort[tenant_of(
               s
           )])) begin
         tag_kill_wait[k]++;
@@ -643,7 +649,7 @@ module tb_sched;
       s = int'(job_slot(job.free_tenant, job.free_slot));
       t = tenant_of(s);
       if (!job_valid[s]) fail($sformatf("free of empty slot %0d", s));
-      else if (!(abort_prev[t] && silent_prev[t]))
+      else if (!((abort_prev[t] || aborted_m[s]) && silent_prev[t]))
         fail($sformatf("slot %0d freed without a record", s));
       else if (!job_quiet(s)) fail($sformatf("silent end of slot %0d with work outstanding", s));
       job_valid[s] = 1'b0;
@@ -670,7 +676,8 @@ module tb_sched;
           fail($sformatf("record of slot %0d with work outstanding (%s)", s, busy_reason(s)));
         expect_rec = '0;
         expect_rec.job_id = job_id_of[s];
-        if (abort_prev[t]) begin
+        if (abort_prev[t] || aborted_m[s]) begin
+          if (!abort_prev[t]) late_aborts++;
           expect_rec.status = ST_ABORTED;
           expect_rec.field  = FLD_NONE;
         end else if (job_stopped[s]) begin
@@ -714,6 +721,7 @@ module tb_sched;
       s = int'(job_slot(job.start_tenant, job.start_slot));
       if (job_valid[s]) fail($sformatf("start into busy slot %0d", s));
       job_valid[s] = 1'b1;
+      aborted_m[s] = 1'b0;
       job_id_of[s] = job.start_info.job_id;
       job_frames_of[s] = int'(job.start_info.frames);
       job_layers_of[s] = int'(job.start_info.layers);
@@ -905,6 +913,7 @@ module tb_sched;
       int bs, bl, bf;
       bit found;
 
+      valid_at_edge = job_valid;
       check_tags();
 
       // Best step as of this cycle
@@ -935,6 +944,9 @@ module tb_sched;
       drive_units();
       drive_fetch();
       drive_environment();
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (valid_at_edge[s] && ctrl.abort[tenant_of(s)]) aborted_m[s] = 1'b1;
+      end
     end
     slot_busy_prev <= dmactl.slot_busy;
     abort_prev <= ctrl.abort;
@@ -1136,7 +1148,9 @@ module tb_sched;
       ctrl.abort[victim] <= 1'b0;
     end
     drain(PHASE_LIMIT);
-    $display("abort: %0d jobs ended, %0d aborted", jobs_ended, jobs_aborted);
+    $display("abort: %0d jobs ended, %0d aborted, %0d of them after ABORT was cleared", jobs_ended,
+             jobs_aborted, late_aborts);
+    if (late_aborts == 0) fail("no job ended aborted after a short abort");
 
     // Four backlogged tenants 8:4:2:2
     phase_name   = "fair";
