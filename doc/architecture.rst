@@ -418,7 +418,7 @@ Budgets
    * - reference layer-step, array cycles
      - 4,096 gate rows and 512 projection rows of 16 groups: 73,728
    * - doorbell to interrupt, reference step
-     - at most 80,000; about 3,600 of overhead expected (descriptor reads 900,
+     - at most 80,000; about 3,400 of overhead expected (descriptor reads 900,
        operand load 1,750, projection interlock 50, last writes and completion 700)
    * - traffic per reference step
      - weights 2.36 MB, biases 37 KB, x, h and outputs 128 KB, cell records 256 KB

@@ -63,7 +63,7 @@ directed test yet, the column says so.
      - The state manager merges each destination's records into 16-beat bursts and
        flushes at the end of the step.
      - ``state`` unit test (16-beat bursts); top-level ``bandwidth`` (every state write burst
-       is 16 beats) and ``ref_step`` (77,542 cycles)
+       is 16 beats) and ``ref_step``
    * - DR-06
      - A tenant's bucket at 8 bytes per cycle holds back its weight bursts while its
        step holds the only engine: the step takes 295,000 cycles while charged

@@ -168,7 +168,7 @@ and the DMA unit (82,744 with its blocks) still stay above 40,000, because what 
 is the arithmetic of one row per cycle and the 512-bit data paths and queues of seven
 clients. Those two units are laid out from blocks.
 
-Detailed routing of the six smaller units took 13 to 44 minutes here with three or four
+Detailed routing of the six smaller units took 13 to 44 minutes here with one to four
 threads and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder
 took 13.5 GB and 14.4 GB, so a unit of that size is run with nothing else large beside it.
 

@@ -887,8 +887,8 @@ Across tenants the scheduler uses start-time fair queueing in virtual time. Tena
 t has a finish tag F_t, and the scheduler keeps a virtual time V, both 48-bit and
 compared by their difference modulo 2^48.
 
-* A tenant has work when its weight is not zero, it is not halted or in reset, and
-  it holds a job. It is a candidate when it also has a ready step and its token
+* A tenant has work when its weight is not zero, its ``ABORT`` bit is clear, it is
+  not in reset, and it holds a job. It is a candidate when it also has a ready step and its token
   bucket is not negative.
 * Its start tag is ``S_t = max(F_t, V)``.
 * The candidate with the smallest S is dispatched. A tie goes to the smaller F,
@@ -907,8 +907,8 @@ compared by their difference modulo 2^48.
 
 Tenants with work therefore share array cycles in proportion to ``1 / rweight``
 over any window longer than a few steps, a rate-limited tenant changes nothing for
-the others, and a tenant that gains work after idling is dispatched after at most
-one step of each other tenant with work. The steps are counted from the cycle in
+the others, and a tenant that gains work after idling, with F_t at or behind V, is
+dispatched after at most one step of each other tenant with work. The steps are counted from the cycle in
 which it becomes a candidate. Steps already dispatched by then are not counted,
 and there are at most two (the one running and the one queued behind it).
 
@@ -957,9 +957,11 @@ Ordering and collisions
   those of a failed or aborted job.
 * A doorbell written while an entry is being fetched only moves the tail. The
   fetch in progress reads the entry at the head as it was when the fetch started.
-* A tenant's second job on the same stream group is not started until the first
-  job's completion has been posted. Jobs on different stream groups of one tenant,
-  and jobs of different tenants, may interleave in any order.
+* A tenant's second job on the same stream group is not started until every read
+  and write of the first job has its response and the first job's completion
+  record has been queued for writing. The record may be posted after the second
+  job has started. Jobs on different stream groups of one tenant, and jobs of
+  different tenants, may interleave in any order.
 * The completion records of one tenant are posted in the order its jobs end, which
   may differ from the order of the descriptors when two jobs run at once.
 * A register write takes effect before the write's B response. A write to a window,
@@ -1018,6 +1020,9 @@ Drain, abort and reset of a tenant
   status 5 completion (layer and frame 0) once its reads and writes have their
   responses. ``HALTED[t]`` is set once every job has ended and its record has been
   posted, and at once for a tenant without jobs. Clearing ``ABORT[t]`` resumes.
+  A job that held a job slot in any cycle with ``ABORT[t]`` set still ends with
+  status 5 when ``ABORT[t]`` is cleared before its end, so a short pulse of
+  ``ABORT[t]`` aborts every job the tenant had in its slots.
 * **Reset.** Writing one to ``RESET[t]`` sets ``IN_RESET[t]``, stops fetching,
   kills the tenant's jobs without completions, and cuts the tenant off the AXI4
   master. It waits until every read and write of the tenant that was issued on the
@@ -1172,7 +1177,8 @@ Limits
      - each share within 3 points of its weight over every 200,000-cycle window
        after warm-up
    * - newcomer wait
-     - at most one step per other tenant with work
+     - at most one step per other tenant with work, for a tenant that becomes a
+       candidate with F_t at or behind V
    * - accuracy against floating point with dequantized weights
      - 99.9% of outputs within 3 output LSBs, none beyond 8
    * - activation functions

@@ -117,7 +117,10 @@ job's completion record is written only after every write of the job has its res
 the job that writes a line of the group is the oldest one whose record has not gone out
 (the bench reads the job ID from the record's write beat). A write beat that strobes a byte
 outside that job's streams fails, since streams outside ``active_mask`` are never written,
-and so does a nonzero strobe on such a line while no job that writes it is running. A line
+and so does a nonzero strobe on such a line while no job that writes it is running. The
+second job of a group may start before the first job's record is on the bus, so a write
+beat of the second job that goes out before that record is checked against the first
+job's streams (listed as a known issue). A line
 shared by jobs of different stream groups or tenants allows the union of their running
 jobs, because the bus does not say which of them wrote.
 
@@ -939,6 +942,13 @@ A row leaves the table only when it does not build or its line is gone. It stays
 never draws a left line again. A line moved by later edits is still found while its
 text is unique in its file.
 
+Six rows of the first set (m02, m14, m15, m22, m27 and the state writer's first m30)
+were taken out as line gone before the ``# left`` rule was kept, so they have no comment
+line, and the rows drawn in their place were numbered from m30 on. The id m30 therefore
+names a host_if row today and the state writer's row before it. All six are back as m72,
+m74 to m78 (see Rows brought back), whose ``# back`` lines name them by their first
+ids.
+
 Rows that do not build
 ----------------------
 
@@ -1211,8 +1221,8 @@ Performance
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
      - 75,064 cycles per step, 1,336 more than its 73,728 array cycles, so 512 live
        streams (4,000 steps a second) take 300 M of the 400 M cycles, against 295 M
-       sized. The test checks each step's share against the 80,000-cycle limit of one
-       step, because the specification gives no figure for steps back to back.
+       sized, a miss of 5 M that is listed as a known issue. The test checks each step's
+       share against the 80,000-cycle limit of one step.
      - 512 live streams (8 batches x 5 layers x 100 frames/s) need 295 M of 400 M
        cycles (Requirements, Sizing)
      - ``make test-bandwidth``
