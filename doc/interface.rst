@@ -913,7 +913,9 @@ which it becomes a candidate. Steps already dispatched by then are not counted,
 and there are at most two (the one running and the one queued behind it).
 
 The wait-bound monitor checks this bound. A tenant waits from the first cycle in
-which it is a candidate with F_t at or behind V until its own dispatch. The monitor
+which it is a candidate with F_t at or behind V until its own dispatch. A tenant
+that stops being a candidate before its dispatch, for example because its bucket
+went negative, ends its wait, and a new wait starts when it is a candidate again. The monitor
 adds up the charges of the steps of other tenants dispatched in that time, and sets
 ``WAIT_OVERRUN`` when a dispatch takes the sum past ``QUANTUM * n``, where n is the
 number of other tenants with work in the cycle of that dispatch. For example, with
