@@ -264,6 +264,9 @@ in ``make test-full``.
        firewall, buckets, busy counts, quiet period, memory-side reset and tenant reset.
        One memory-side reset starts from idle with a request from each of the seven
        clients taken at its first edge, and every one must come back as a bus error.
+       Its last phase keeps four read clients backlogged with 16-beat reads at 256 and
+       at 250 to 260 cycles of latency (from the AR handshake to the first R beat), and
+       R must carry a beat in at least 99% of 4,000 cycles after warm-up.
        ``dma_reset_count`` runs the full size on a seed whose memory-side reset starts in
        the cycle after a write burst was granted.
    * - ``wdec``
@@ -1234,11 +1237,15 @@ Performance
      - about 2.7 MB per batch layer-step, 10.7 GB/s of the port's 25.6 GB/s
        (Requirements, Sizing)
      - ``make test-ref_step``
-   * - reads and writes outstanding at 250 to 300 cycles of latency, DMA unit test, pnr
-       size
-     - 32 reads (16 of them weight reads) and 16 writes reached and never exceeded. A
-       full read port at 256-cycle latency is not measured, and one beat per cycle each
-       way is checked at 1 to 4 cycles.
+   * - reads and writes outstanding at 250 to 300 cycles of latency, and the read port
+       at 256 cycles, DMA unit test, pnr size
+     - 32 reads (16 of them weight reads) and 16 writes reached and never exceeded.
+       With four read clients backlogged with 16-beat reads and no back-pressure, R
+       carried a beat in 4,000 of 4,000 cycles after warm-up at 256 cycles of latency and
+       again at 250 to 260, against the test's floor of 99%. The weight stream alone
+       (16 reads) gave 91.75% at 256 cycles and 32 reads gave 79.40% at 600 cycles, in
+       runs made to show that the check fails. One beat per cycle each way is checked
+       at 1 to 4 cycles.
      - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
        full at up to 256 cycles of latency (Requirements, Sizing)
      - ``make test-dma_pnr``

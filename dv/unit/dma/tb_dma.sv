@@ -7,6 +7,8 @@ module tb_dma;
   localparam int MAX_CYCLES = 2_000_000;
   localparam int PORTS = RD_CLIENTS + WR_CLIENTS;
   localparam int REGIONS = 4;
+  localparam int FULL_PORT_WARM_UP = 1000;
+  localparam int FULL_PORT_SPAN = 4000;
   localparam longint PAGE = 4096;
   localparam longint GRANULE = 64;
 
@@ -190,6 +192,7 @@ module tb_dma;
   int len_mode = 0;
   bit takes_on = 1'b1;
   bit eager = 1'b0;
+  bit aligned = 1'b0;
   longint window_start = -1;
   longint window_end = -1;
   int window_ar = 0;
@@ -511,6 +514,11 @@ module tb_dma;
         end
         default: granule = region[tenant] / GRANULE + urange(0, 12000);
       endcase
+    end
+    // Keep a 16-beat request in one page, so that it goes out as one full burst.
+    if (aligned) begin
+      granule -= granule % AXI_MAX_BEATS;
+      if (granule < base) granule += AXI_MAX_BEATS;
     end
     if (granule < 0) granule = 0;
     if ((granule + beats) * GRANULE > (longint'(1) << AXI_ADDR_W)) begin
@@ -1571,6 +1579,44 @@ module tb_dma;
     traffic = 1'b1;
   endtask
 
+  // Latency runs from the AR handshake to the first R beat. The memory model drives a
+  // beat in the cycle after its due cycle, so due is set one cycle early.
+  task automatic full_port(input int latency_lo, input int latency_hi);
+    int requests = (FULL_PORT_WARM_UP + FULL_PORT_SPAN) / AXI_MAX_BEATS;
+    new_windows(1'b1);
+    lat_min = latency_lo - 1;
+    lat_max = latency_hi - 1;
+    backpressure = 0;
+    eager = 1'b1;
+    aligned = 1'b1;
+    len_mode = 2;
+    start_traffic(0, 0);
+    reqs_left[CL_WEIGHT] = requests;
+    reqs_left[CL_BIAS] = requests;
+    reqs_left[CL_OPERAND] = requests;
+    reqs_left[CL_STATE_RD] = requests;
+    window_r = 0;
+    window_start = cycle + FULL_PORT_WARM_UP;
+    window_end = window_start + FULL_PORT_SPAN;
+    while (cycle < window_end) @(negedge clk);
+    start_traffic(0, 0);
+    wait_drained("full port", 200000);
+    check_phase("full port");
+    $display("tb_dma: %0d read beats in %0d cycles (%0d.%02d%%) at %0d to %0d cycles of latency",
+             window_r, FULL_PORT_SPAN, window_r * 100 / FULL_PORT_SPAN,
+             window_r * 10000 / FULL_PORT_SPAN % 100, latency_lo, latency_hi);
+    if (window_r * 100 < FULL_PORT_SPAN * 99) begin
+      fail($sformatf("read port below 99%% at %0d to %0d cycles of latency", latency_lo,
+                     latency_hi));
+    end
+    eager = 1'b0;
+    aligned = 1'b0;
+    lat_min = 1;
+    lat_max = 300;
+    backpressure = 30;
+    len_mode = 0;
+  endtask
+
   initial begin
     int hold;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1801,6 +1847,14 @@ module tb_dma;
            cut_on_bus_rd, cut_on_bus_wr, cut_queued_rd, cut_queued_wr, cut_behind, cut_beats,
            cut_writes, cut_late_bursts, cut_others));
     end
+
+    // Full read port at long latency, four read clients backlogged with 16-beat reads
+    // and no backpressure. The weight stream alone is held to 16 bursts by its buffer.
+    // 32 bursts of 16 beats are 512 beats, twice a 256-cycle round trip, so R must carry
+    // a beat in at least 99% of the cycles. This runs last to keep the random sequence
+    // of the phases above.
+    full_port(256, 256);
+    full_port(250, 260);
 
     if (edge_hits == 0 || denied_bursts == 0 || bus_errors == 0) begin
       fail($sformatf(
