@@ -109,6 +109,23 @@ The register interface works from the first cycle after ``rst_n`` is released.
 
 Reads and writes are answered in the order they are accepted. ``AW`` and ``W`` are
 accepted independently, and a write takes effect when both have been accepted.
+A write counts as accepted in the cycle in which the later of its ``AW`` and ``W``
+is accepted. A read accepted in that same cycle counts as accepted after the write,
+so its R response follows the write's B response. Accesses take effect one at a
+time in this order, and a read returns the value left by every write accepted
+before it and by none accepted after it. For a write and a read of one register
+this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``AR`` accepted
+     - read returns
+   * - before the later of ``AW`` and ``W``, including the cycle of the earlier one
+       and any cycle between the two
+     - the old value
+   * - in the cycle of the later of ``AW`` and ``W``, or after it
+     - the value the write leaves
 
 Access types: RO read only (writes ignored without error), RW read and write, W1C
 write one to clear, W1S write one to set.
@@ -387,6 +404,18 @@ Each 64-bit counter is read low word first. A read of the low word takes a snaps
 of the high word, and the next read of the high word returns that snapshot, so the
 pair is consistent. Counters are not cleared by a tenant reset.
 
+A counter read that is accepted after a read showing a record posted (the new
+``CRING_PROD``, or ``INT_STATUS.CPL``) counts that record in ``JOBS`` and, for an
+error completion, in ``ERRORS``. One accepted after a dropped doorbell write counts
+the drop in ``ERRORS``. An event of ``ARRAY_CYCLES``, ``READ_BYTES``,
+``WRITE_BYTES`` or ``DENIALS`` that comes at the time of a low-word read may fall on
+either side of it, but the low word and its snapshot always form one value.
+
+A write of one to a W1C bit clears only what was set before the write takes effect.
+A cause that sets in the same cycle as the write takes effect, or later, reads one
+afterwards, so no cause is lost to a clear. This holds for ``INT_STATUS``,
+``ERR_STATUS`` and ``STATUS.WAIT_OVERRUN``.
+
 ``irq[t]`` is high while ``INT_STATUS & INT_ENABLE`` of tenant t is not zero.
 
 Rings and doorbell
@@ -404,6 +433,11 @@ follows, with all index differences taken modulo N:
   one.
 * Otherwise the tail becomes T.
 
+The check uses the head as it stands when the write takes effect, and an entry that
+the engine finishes reading in that same cycle is not yet free. A tail computed
+from a ``DRING_HEAD`` read accepted before the doorbell write therefore never fails
+the overrun check.
+
 ``DRING_HEAD`` moves by one when the engine has read the entry. Until then the
 entry belongs to the engine. Base and size may be changed only while head equals
 tail and no job of the tenant is in a slot.
@@ -416,6 +450,11 @@ full therefore stops only its own fetching, and no completion is ever lost or
 overwritten. Software reads records from ``cons`` and writes the new ``cons``. A
 value of ``CRING_CONS`` >= M, or one that passes ``prod`` (``(new - cons) mod M``
 greater than ``(prod - cons) mod M``), is dropped and sets ``CONS_RANGE``.
+The check uses ``prod`` as it stands when the write takes effect. A record posted in
+that same cycle does not count yet, so a write that names it is dropped. Software
+must take the new ``cons`` from a ``CRING_PROD`` read accepted before the write, and
+never from a record found in memory, which can be there before ``CRING_PROD`` moves.
+A value from ``cons`` up to such a read's ``prod`` is always accepted.
 
 A completion record is written, its B response is awaited, and only then does
 ``CRING_PROD`` move and ``INT_STATUS.CPL`` set. If the record's write gets an error
@@ -1045,6 +1084,22 @@ Drain, abort and reset of a tenant
   taken and dropped and gets an error response. These bursts are not counted in
   ``READ_BYTES``, ``WRITE_BYTES`` or ``DENIALS``, and the killed jobs still end
   without completions. Requests of other tenants are issued as before.
+
+  The reset leaves the global page alone. ``TENANT_ENABLE[t]``, ``DRAIN[t]`` and
+  ``ABORT[t]`` keep their values through the reset and can be written during it as
+  at any other time. Such a write is answered OKAY and does not change the reset,
+  and the killed jobs still end without completions. The bits apply again from the
+  cycle in which ``IN_RESET[t]`` clears. A tenant whose enable bit is set then
+  fetches as soon as a doorbell is written, and one whose ``ABORT[t]`` is still set
+  stays halted until software clears it. The tenant's token bucket is left alone as
+  well. Its level keeps refilling at ``rate`` during the reset and a negative level
+  is not raised, so a reset does not let a tenant exceed its rate limit.
+
+  ``RESET`` lies on the global page, so a write of one to ``RESET[t]`` while
+  ``IN_RESET[t]`` is set is answered OKAY. It joins the reset in progress or starts
+  one more right behind it. In both cases ``IN_RESET[t]`` stays set without a gap,
+  and it clears only after the tenant has been cleared at least once after the
+  write took effect. A zero bit in a ``RESET`` write does nothing.
 
 Other tenants are not affected by any of these: their outputs are the same as in a
 run without the tenant, and their scheduling follows the rules above.
