@@ -37,6 +37,8 @@ module bnp_axil_master (
   longint protocol_errors = 0;
   longint response_errors = 0;
   longint last_write_cycle = 0;
+  // Set by write_read when the write's B rose before the read's R
+  bit write_answered_first = 0;
 
   logic b_held;
   logic r_held;
@@ -289,6 +291,7 @@ module bnp_axil_master (
     if (read_taken < write_taken && b_first < r_first) begin
       violation($sformatf("write to %h accepted after the read of %h but answered first", write_addr, read_addr));
     end
+    write_answered_first = (b_first < r_first);
     parked_time = $time;
     write_open = 0;
     read_open = 0;

@@ -166,8 +166,9 @@ if (1) begin : doorbell_regs
   endtask
 
   // A write and a read open together in every order of AW, W and AR, on the same register, on
-  // another register and on holes. A read accepted before the write reads the old value, one
-  // accepted after it the new value, and one accepted in the same cycle either.
+  // another register and on holes. The write counts as accepted with the later of AW and W. A
+  // read accepted before that reads the old value, and one accepted in that cycle or after it
+  // reads the new value and is answered after the write.
   task automatic check_overlap();
     int delays[$] = '{0, 2, 4, 2, 0, 4, 3, 5, 0, 0, 4, 2, 4, 0, 2, 0, 0, 0, 0, 2, 2, 1, 0, 3};
     rw_reg_t targets[$];
@@ -208,8 +209,8 @@ if (1) begin : doorbell_regs
           check(value == next, $sformatf("%s: read last reads %h, expected %h", what, value, next));
         end else begin
           reads_with++;
-          check(value == now || value == next, $sformatf("%s: read with the write reads %h, expected %h or %h", what,
-                                                         value, now, next));
+          check(value == next, $sformatf("%s: read with the write reads %h, expected %h", what, value, next));
+          check(lite.write_answered_first, $sformatf("%s: read with the write answered before it", what));
         end
         now = next;
 
@@ -235,8 +236,9 @@ if (1) begin : doorbell_regs
     end
     check(lite.protocol_errors == violations, $sformatf("%0d responses of overlapped accesses out of order",
                                                         lite.protocol_errors - violations));
-    check(reads_first != 0 && reads_last != 0,
-          $sformatf("overlapped accesses: %0d reads taken before the write and %0d after", reads_first, reads_last));
+    check(reads_first != 0 && reads_last != 0 && reads_with != 0,
+          $sformatf("overlapped accesses: %0d reads taken before the write, %0d after and %0d with it", reads_first,
+                    reads_last, reads_with));
     $display("doorbell_regs: overlapped accesses with %0d reads taken before, %0d after and %0d with the write",
              reads_first, reads_last, reads_with);
   endtask
