@@ -1131,6 +1131,18 @@ module tb_host_if;
     read_value('h030, value);
     checks++;
     if (value[t] != 1'b1 || value[6] != 1'b1) fail("tenant left reset early");
+    // RESET is on the global page, so a second one is taken, and DRAIN and ABORT stay writable
+    axi_write('h024, 1 << t);
+    axi_write('h01C, get('h01C) | (1 << t));
+    axi_write('h020, get('h020) & ~(1 << t));
+    settle_bfm();
+    repeat (4) @(posedge clk);
+    checks++;
+    if (ctrl.hold[t] != 1'b1 || ctrl.abort[t] != 1'b1) fail("hold or abort dropped in reset");
+    unchecked_reads = 1;
+    read_value('h030, value);
+    checks++;
+    if (value[t] != 1'b1) fail("second RESET write ended the reset");
     @(negedge clk);
     dma_status.tenant_busy = '0;
     repeat (30) @(posedge clk);
