@@ -28,8 +28,8 @@ against the last runs.
      - measured by
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
-     - WNS +822.9 ps, TNS 0, worst path 1,654 ps from the scheduler's step tag to its
-       completion record, earlier RTL of seven units
+     - WNS +743.0 ps, TNS 0, worst path 1,734 ps from the scheduler's step tag to its
+       completion record
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
@@ -63,35 +63,32 @@ flow's checks. Resets are left out of that timing, because they are not buffered
 placement. No wire load is applied before placement, so the slack is optimistic by the
 wires.
 
-The last run mapped the full-size build in 81 minutes on four cores, and the flow found
-no latch, loop, unmapped cell or net with two drivers. Every path met setup, and its
-timing is given in Status. That run predates later changes to the scheduler (its layer choice
-as a generic tree, the weight check at dispatch and the finish-tag rule) and to the job
-fetcher, weight decoder, activation, cell and DMA units, and to the release field of the
-host interface's ``CONFIG`` register, so the figures of those seven units are of earlier
-RTL. ``make synth`` has not been run on the current RTL.
+The last run, on the current RTL, took 36 minutes, of which Yosys took 32 on mostly one
+core, with a peak of 8.1 GB in the timing step. The flow found no latch, loop, unmapped
+cell or net with two drivers, and no memory was left to flops. Every path met setup,
+and its timing is given in Status.
 
-.. list-table:: Full-size synthesis, ``make synth``, earlier RTL of seven units
+.. list-table:: Full-size synthesis, ``make synth``
    :header-rows: 1
 
    * - unit
      - cells
      - area (um2)
    * - host_if
-     - 63,388
-     - 9,144
+     - 63,065
+     - 9,094
    * - job_fetch
-     - 70,386
-     - 21,415
+     - 63,009
+     - 19,609
    * - sched
-     - 148,987
-     - 19,565
+     - 172,305
+     - 21,800
    * - dma
-     - 175,377
-     - 38,384
+     - 150,226
+     - 36,535
    * - wdec
-     - 46,763
-     - 11,806
+     - 31,555
+     - 12,926
    * - opbuf
      - 75,705
      - 106,169
@@ -99,22 +96,22 @@ RTL. ``make synth`` has not been run on the current RTL.
      - 995,931
      - 114,180
    * - act
-     - 537,237
-     - 61,259
+     - 465,650
+     - 53,234
    * - cell
-     - 393,048
-     - 46,103
+     - 332,577
+     - 39,497
    * - state
-     - 33,706
-     - 16,799
+     - 33,662
+     - 16,796
    * - contain
      - 63,701
      - 9,170
    * - whole block
-     - 2,604,306
-     - 454,046
+     - 2,447,463
+     - 439,025
 
-The area includes 110 RAM macros, 82 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
+The area includes 112 RAM macros, 84 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
 
 RAM macros
 ==========
@@ -169,7 +166,7 @@ is the arithmetic of one row per cycle and the 512-bit data paths and queues of 
 clients. Those two units are laid out from blocks.
 
 Detailed routing of the six smaller units took 13 to 44 minutes here with one to four
-threads and 4.5 to 8.6 GB of memory (see Results). The job fetcher and the weight decoder
+threads and 4.5 to 8.3 GB of memory (see Results). The job fetcher and the weight decoder
 took 13.5 GB and 14.4 GB, so a unit of that size is run with nothing else large beside it.
 
 Constraints and the port timing model
@@ -367,7 +364,7 @@ against the clock at the unit's own flops, on the current RTL. A unit is routed 
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
-but for state, which ran with one beside another unit, wdec, host_if and dma, which ran
+but for state, which ran with one beside another unit, sched, wdec, host_if and dma, which ran
 with four (dma's fill step with three), and job_fetch, which ran with six.
 
 .. list-table:: Layout at the proof size, ``make pnr``
@@ -429,14 +426,14 @@ with four (dma's fill step with three), and job_fetch, which ran with six.
      -
      - 28 min, 7.3 GB
    * - sched
-     - 23,076, 24
+     - 22,984, 0
      - 6,799
      - routed, every check met
-     - +319.1 / +740.8
-     - +54.4 / +14.2
-     - 3,274, 38%
+     - +243.0 / +657.3
+     - +57.0 / +11.1
+     - 3,251, 38%
      -
-     - 33 min, 8.6 GB
+     - 17 min, 8.3 GB
    * - job_fetch
      - 23,696, 63 and 462 after routing
      - 2,359

@@ -453,12 +453,10 @@ its reset, so a failing seed is run alone, with the same log, by
 regress`` runs ``REGRESS_SEEDS`` seeds at the pnr size (50) and ``REGRESS_FULL_SEEDS`` at
 full size (3) from seed ``REGRESS_FIRST`` (1), one simulation each and ``REGRESS_JOBS``
 (2) at a time, and closes with the count run and the failing seeds. The seeds 201 to
-600 at the pnr size and 201 to 304 at full size ran in four runs of it::
+600 at the pnr size and 201 to 304 at full size ran in two runs of it::
 
-   make regress REGRESS_FIRST=201 REGRESS_SEEDS=50 REGRESS_FULL_SEEDS=0
-   make regress REGRESS_FIRST=251 REGRESS_SEEDS=350 REGRESS_FULL_SEEDS=0
-   make regress REGRESS_FIRST=201 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=4
-   make regress REGRESS_FIRST=205 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=100
+   make regress REGRESS_FIRST=201 REGRESS_SEEDS=400 REGRESS_FULL_SEEDS=0
+   make regress REGRESS_FIRST=201 REGRESS_SEEDS=0 REGRESS_FULL_SEEDS=104
 
 Resets
 ------
@@ -1412,12 +1410,15 @@ Tests, proofs and CI
      - none stated
      - ``make regress``
    * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
-       170 of them with a faulty tenant (116 invalid descriptors, 123 weight row faults,
-       109 SLVERR jobs), 3,131 clean jobs
-     - 504 passed, none failed, 26.4 million cycles in all, the longest seed 234,544
-       cycles, earlier RTL
+       170 of them with a faulty tenant, 3,479 jobs fetched
+     - 504 passed, none failed, 26.5 million cycles in all, the longest seed 234,115
+       cycles, 946,434 bursts checked against their client and 2,999,772 write beats
+       against their job's streams, in 6 and 4 minutes with two simulations at a time.
+       The run predates the scheduler's rule that a job which held its slot under
+       ``ABORT`` ends aborted, which the random test does not reach because it writes
+       no ``ABORT``.
      - none stated
-     - ``make regress`` in the four runs of Random test
+     - ``make regress`` in the two runs of Random test
    * - the 13 unit tests at full size and the three long top-level tests
      - 16 passed, none failed, in 696 s with two tests at a time, beside layout runs
      - pass

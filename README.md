@@ -90,7 +90,7 @@ once and `TEST_CORES` the cores the builds may use.
 
 The table sums up the last runs. Besra-NPU verification gives every measured figure with
 its target and the run that measured it, and Besra-NPU implementation the synthesis and
-layout figures. "Earlier RTL" marks a figure measured before later changes to the RTL.
+layout figures.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -102,11 +102,13 @@ layout figures. "Earlier RTL" marks a figure measured before later changes to th
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model | the synthesized netlist passes a test and leaves reset with every control output known | `make gate` |
+| full-size synthesis at 400 MHz | 2,447,463 cells and 112 RAM macros, setup met at WC before placement with +743.0 ps | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
 | layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
 ## Known issues
 
 Every known issue is listed in `dv/known_issues.txt`, one line and one reason each:
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
-departures from the requirements. The block is not yet released, because `make synth`
-has not run on the current RTL.
+departures from the requirements. This is release 1.0, which the `CONFIG` register and
+`sw/include/bnp_regs.h` carry. It has no known data corruption or hang, and its misses and
+departures from the requirements are those of the list.
