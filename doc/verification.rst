@@ -1397,8 +1397,8 @@ Tests, proofs and CI
      - passed
      - each tested (Requirements, Verification)
      - ``make test-corner``, ``make test-reset_writes``
-   * - ``make test`` suite, 22 unit and 34 top-level tests
-     - 56 passed, none failed, in the instrumented build that ``make ci`` runs
+   * - ``make test`` suite, 22 unit and 36 top-level tests
+     - 58 passed, none failed, in the instrumented build that ``make ci`` runs
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make coverage``
@@ -1420,7 +1420,7 @@ Tests, proofs and CI
      - none stated
      - ``make regress`` in the two runs of Random test
    * - the 13 unit tests at full size and the three long top-level tests
-     - 16 passed, none failed, in 696 s with two tests at a time, beside layout runs
+     - 16 passed, none failed, in 365 s with two tests at a time, beside a CI run and the gate run
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds

@@ -95,7 +95,7 @@ layout figures.
 | figure | result | target | measured by |
 |---|---|---|---|
 | CI time on two cores | 46 minutes | about half an hour aimed at, at most 90 minutes | `.ci/run` |
-| `make test` suite | 56 of 56 passed | self-checking tests of the stated targets | `make coverage` |
+| `make test` suite | 58 of 58 passed | self-checking tests of the stated targets | `make coverage` |
 | coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
 | proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make ci` |
