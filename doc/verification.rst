@@ -1460,7 +1460,7 @@ Tests, proofs and CI
        values, one two-layer job on the gate bench's own register script
      - passed, with every control output known at every edge after reset and the memory
        image and completion record equal to the compressor's model, 1,595 cycles
-       (1,359 from doorbell to interrupt) in 549 s of simulation
+       (1,359 from doorbell to interrupt) in 662 s of simulation beside other runs
      - the synthesized netlist passes one top-level test and, started from X in Icarus,
        leaves reset with every control output known (Requirements, Verification and
        sign-off)
