@@ -227,6 +227,79 @@ response is in. A one-column hold register sits in front of the merge stage, so 
 column ``ready`` toward the cell update is a flop and the cell update may send the
 next column while the merge stage waits for ring room.
 
+Row engines
+===========
+
+The block has two row engines (``ENGINES`` = 2). An engine is one MAC array, one
+activation unit and one cell update, each with its own step queue, accumulators,
+hold registers, GRU side path and cell state, and ``bnp_top`` builds both in its
+engine loop. The weight decoder, operand buffer, state manager, scheduler and DMA
+stay single and serve both engines. Both engines work on the same step and read the
+same operand half, so a step's array time halves while every memory format stays as
+it was.
+
+Work is dealt in whole units, so nothing of a cell is split between engines. A unit
+is a cell of a gate matrix (four rows i, f, g, o, or three rows r, z, n) and a row of
+a projection or FC matrix, and unit u goes to engine ``u mod 2``. With an odd count
+engine 0 has one unit more, and with a single unit engine 1 has none in that phase.
+An engine that has no unit in a phase ends that phase at once. The package gives the
+count of a phase (``phase_units``) and whether engine e has a unit in it
+(``engine_has_units``), so every unit can tell from the step command alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface, one per engine
+     - what engine e sees
+   * - ``grp[e]`` (decoder to MAC array)
+     - the groups of its own units in row order; ``row.last`` marks its last row of
+       each phase and ``row.index`` keeps the global cell or row index
+   * - ``opread[e]`` (MAC array and operand buffer)
+     - its own read port and copy of the banks; ``gate_end`` and ``proj_end`` after its
+       own last read of the phase
+   * - ``mwr[e]`` (cell update to operand buffer)
+     - m_t columns of its own cells; ``last`` on its own last cell
+   * - ``cstate[e]`` (state manager to cell update)
+     - the previous state of its own cells, in cell order
+   * - ``col[e]`` (cell update to state manager)
+     - columns of its own units in unit order; ``last`` on its own last column of the
+       step
+   * - ``step_mac[e]``, ``step_act[e]``, ``step_cell[e]``
+     - the step command, kill and done of each engine unit
+
+The weight decoder unpacks two groups per cycle, cutting each pair from a window of
+two consecutive beats, so an INT4 beat's third group pairs with the next beat's
+first. It checks every row as before and writes each group into the group queue of
+its row's engine, which the engine's MAC array reads one group per cycle. The
+decoder works through one unit at a time at twice an engine's rate, so each queue
+holds half of the largest unit (``GROUP_QUEUE_DEPTH``, 128 groups), and the other
+engine's queue is refilled before it runs dry. Both groups of a cycle usually go to
+the same engine, so each queue is built as two 1R1W banks by slot parity, written
+two at a time and read alternately. A killed or failed step's groups are dropped
+from both queues. The weight buffer holds 512 beats with at most 24 weight bursts
+in flight, which leaves 8 of the 32 reads for the other clients, and the bias buffer
+holds 32 beats in bursts of up to 8.
+
+Every bank of each operand half has one copy per engine. The loader writes both
+copies of a column, and so does an m_t write. The two cell updates write m_t columns
+of cells of opposite parity, so with ``LANES`` even their columns land in different
+banks and both can be written in the same cycle. A half is released only after both
+engines have ended their reads of it, ``proj_ready`` rises only when both cell
+updates have written their last m_t, and the m_t half is released after both
+``proj_end``.
+
+The state manager prefetches cell records in cell order and hands each to the cell
+update of engine ``c mod 2`` through a buffer per engine. It takes finished columns
+from the two cell updates in the dealt order, one from engine 0, then one from engine
+1, and so on, so the merge stage and the writes behind it see the same column order
+as with one engine. An engine held at the merge waits only for an earlier unit of
+the other engine, whose groups, record and operands were all delivered before its
+own, so the two engines never wait on each other.
+
+A step is done when every unit of both engines has reported it and every write has
+its response, and a kill reaches both engines. The scheduler therefore collects nine
+reports per step (operand buffer, decoder, state manager, and three per engine).
+
 Operand-half allocation
 =======================
 

@@ -168,7 +168,7 @@ Global page
      - ``QUANTUM``
      - 23:0
      - RW
-     - 73,728
+     - 36,864
      - nominal step charge in array cycles, used by the wait-bound monitor
    * - 0x010
      - ``CYCLES_LO``
@@ -224,6 +224,12 @@ Global page
      - RO
      - 0
      - tenant t in reset
+   * - 0x034
+     - ``ENGINES``
+     - 7:0
+     - RO
+     - 2
+     - number of row engines
    * - 0x040 + 4t
      - ``WEIGHT[t]``
      - 7:0 weight, 31:16 rweight
@@ -748,11 +754,10 @@ nothing but its completion.
      - a nonzero multiple of ``LANES``; for l > 0 the check is 0x27 instead
    * - 0x22
      - ``cells``
-     - a nonzero multiple of ``LANES``; gate rows at most 4,096; for a projected LSTM
-       H at most ``MAX_COLS``
+     - not zero; gate rows at most 4,096; for a projected LSTM H at most ``MAX_COLS``
    * - 0x23
      - ``proj``
-     - projected LSTM: a nonzero multiple of ``LANES``, at most 4,096; other types: 0
+     - projected LSTM: not zero, at most 4,096; other types: 0
    * - 0x21
      - ``in_width`` with R
      - ``I + R`` at most ``MAX_COLS`` (1,024, or 256 in the pnr build)
@@ -910,9 +915,17 @@ Projection and FC rows
 Scheduling
 ==========
 
-The engine runs one layer-step at a time on its row engine. A step's charge, in
-array cycles, is ``rows * max(K / LANES, STREAMS / min(16, STREAMS))`` summed over
-its matrices (gate and projection). The charge is added to the tenant's
+The engine runs one layer-step at a time on its two row engines, which share the
+step's units: the cells of a gate matrix and the rows of an FC or projection matrix,
+unit u on engine ``u mod 2``. A step's charge, in array cycles, is
+
+``charge = sum_m ceil(units_m / 2) * rows_per_unit_m * max(K_m / LANES, STREAMS / min(16, STREAMS))``
+
+over its matrices (gate and projection), where ``units`` is the cell count of a gate
+matrix and the row count of an FC or projection matrix, and ``rows_per_unit`` is 4
+for an LSTM gate matrix, 3 for a GRU gate matrix and 1 otherwise. The reference step
+(1,024 cells, projection 512, K = 256) is charged ``512 * 4 * 16 + 256 * 16 = 36,864``.
+The charge is added to the tenant's
 ``ARRAY_CYCLES`` when the step is dispatched, so a step that is later killed stays
 charged.
 
@@ -958,7 +971,7 @@ went negative, ends its wait, and a new wait starts when it is a candidate again
 adds up the charges of the steps of other tenants dispatched in that time, and sets
 ``WAIT_OVERRUN`` when a dispatch takes the sum past ``QUANTUM * n``, where n is the
 number of other tenants with work in the cycle of that dispatch. For example, with
-four other tenants backlogged and steps of 73,728 array cycles, a newcomer may see
+four other tenants backlogged and steps of 36,864 array cycles, a newcomer may see
 four of their steps dispatched before its own, and a fifth would set the flag. In
 cycles its dispatch can still come up to five steps after it became a candidate,
 because a unit's queue holds the running step and the next one and takes a new step

@@ -30,6 +30,12 @@ package bnp_pkg;
   localparam int MAX_FRAMES = 64;
 `endif
   localparam int JOB_SLOTS = TENANTS * SLOTS;
+
+  // Row engines, each one MAC array, activation unit and cell update. Unit u of a
+  // phase (a cell of a gate matrix, a row of a projection or FC matrix) runs on
+  // engine u mod ENGINES.
+  localparam int ENGINES = 2;
+  localparam int ENGINE_W = 1;
   localparam int BANK_DEPTH = 64;
   localparam int MAX_COLS = BANK_DEPTH * LANES;
   localparam int MAX_ROWS = 4096;
@@ -104,7 +110,13 @@ package bnp_pkg;
   localparam int W8_GROUPS_PER_BEAT = AXI_DATA_W / (LANES * W8_ENTRY_W);
   localparam int W4_GROUPS_PER_BEAT = (AXI_DATA_W - W4_FLAG_BITS) / (LANES * W4_ENTRY_W);
   localparam int BIAS_ROWS_PER_BEAT = AXI_DATA_W / (2 * ACC_W);
-  localparam int WBUF_BEATS = 256;
+  localparam int WBUF_BEATS = 512;
+  localparam int WGT_MAX_BURSTS = 24;
+  localparam int BBUF_BEATS = 32;
+  localparam int BIAS_MAX_BEATS = 8;
+
+  // Group queue of one engine: half of the largest unit, a dense LSTM cell
+  localparam int GROUP_QUEUE_DEPTH = 4 * (MAX_COLS / LANES) / 2;
 
   // Memory record sizes in bytes
   localparam int JOB_DESC_BYTES = 64;
@@ -204,16 +216,18 @@ package bnp_pkg;
     FLD_RESERVED = 8'h2D
   } field_e;
 
-  // Units that report per step
-  typedef enum logic [2:0] {
-    U_OPBUF = 3'd0,
-    U_WDEC  = 3'd1,
-    U_MAC   = 3'd2,
-    U_ACT   = 3'd3,
-    U_CELL  = 3'd4,
-    U_STATE = 3'd5
+  // Units that report per step. The engine units of engine e report at index
+  // U_MAC + ENGINE_UNITS * e and up.
+  typedef enum logic [3:0] {
+    U_OPBUF = 4'd0,
+    U_WDEC  = 4'd1,
+    U_STATE = 4'd2,
+    U_MAC   = 4'd3,
+    U_ACT   = 4'd4,
+    U_CELL  = 4'd5
   } step_unit_e;
-  localparam int STEP_UNITS = 6;
+  localparam int ENGINE_UNITS = 3;
+  localparam int STEP_UNITS = 3 + ENGINE_UNITS * ENGINES;
 
   // DMA clients, one AXI ID each
   typedef enum logic [2:0] {
@@ -439,7 +453,7 @@ package bnp_pkg;
   localparam int RWEIGHT_W = 16;
   localparam int VTIME_W = 48;
   localparam int QUANTUM_W = 24;
-  localparam int QUANTUM_RESET = 73728;
+  localparam int QUANTUM_RESET = 36864;
 
   // Small helpers used by several units
   function automatic logic [AXI_ADDR_W-1:0] cols_to_bytes(input logic [DIM_W-1:0] cols);
@@ -449,6 +463,21 @@ package bnp_pkg;
   function automatic logic [JSLOT_W-1:0] job_slot(input logic [TENANT_W-1:0] tenant,
                                                   input logic [SLOT_W-1:0] slot);
     return {tenant, slot};
+  endfunction
+
+  // Units of a phase as dealt to the engines: cells of a gate matrix, rows of an FC
+  // or projection matrix
+  function automatic logic [DIM_W-1:0] phase_units(input layer_type_e ltype,
+                                                    input logic [DIM_W-1:0] cells,
+                                                    input logic [DIM_W-1:0] proj,
+                                                    input phase_e phase);
+    if (phase == PH_PROJ) return (ltype == LT_PLSTM) ? proj : '0;
+    return cells;
+  endfunction
+
+  // Engine e has a unit in a phase of the given count
+  function automatic logic engine_has_units(input logic [DIM_W-1:0] units, input int engine);
+    return units > DIM_W'(engine);
   endfunction
 
   // a before b in modulo-2^48 order

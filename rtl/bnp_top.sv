@@ -1,5 +1,6 @@
-// Besra-NPU top level. The eleven units meet only through their interfaces here;
-// the top adds no logic of its own.
+// Besra-NPU top level. The units meet only through their interfaces here, and each
+// row engine (MAC array, activation unit and cell update) is one pass of the engine
+// loop. The top adds no logic of its own.
 module bnp_top
   import bnp_pkg::*;
 (
@@ -89,19 +90,17 @@ module bnp_top
   // Step commands
   bnp_step_if step_opbuf ();
   bnp_step_if step_wdec ();
-  bnp_step_if step_mac ();
-  bnp_step_if step_act ();
-  bnp_step_if step_cell ();
+  bnp_step_if step_mac[ENGINES] ();
+  bnp_step_if step_act[ENGINES] ();
+  bnp_step_if step_cell[ENGINES] ();
   bnp_step_if step_state ();
 
-  // Datapath
-  bnp_wgrp_if grp ();
-  bnp_opread_if opread ();
-  bnp_mwr_if mwr ();
-  bnp_row_if row ();
-  bnp_gate_if gate ();
-  bnp_cstate_if cstate ();
-  bnp_col_if col_bus ();
+  // Datapath, one of each per engine
+  bnp_wgrp_if grp[ENGINES] ();
+  bnp_opread_if opread[ENGINES] ();
+  bnp_mwr_if mwr[ENGINES] ();
+  bnp_cstate_if cstate[ENGINES] ();
+  bnp_col_if col_bus[ENGINES] ();
 
   bnp_host_if u_host_if (
       .clk           (clk),
@@ -167,9 +166,9 @@ module bnp_top
       .cpl       (cpl.source),
       .step_opbuf(step_opbuf.sched),
       .step_wdec (step_wdec.sched),
-      .step_mac  (step_mac.sched),
-      .step_act  (step_act.sched),
-      .step_cell (step_cell.sched),
+      .step_mac  (step_mac),
+      .step_act  (step_act),
+      .step_cell (step_cell),
       .step_state(step_state.sched)
   );
 
@@ -228,7 +227,7 @@ module bnp_top
       .step   (step_wdec.unit),
       .wgt_rd (wgt_rd.client),
       .bias_rd(bias_rd.client),
-      .grp    (grp.source)
+      .grp    (grp)
   );
 
   bnp_opbuf u_opbuf (
@@ -236,36 +235,48 @@ module bnp_top
       .rst_n(rst_n),
       .step (step_opbuf.unit),
       .op_rd(op_rd.client),
-      .rd   (opread.buffer),
-      .mwr  (mwr.sink)
+      .rd   (opread),
+      .mwr  (mwr)
   );
 
-  bnp_mac u_mac (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .step (step_mac.unit),
-      .grp  (grp.sink),
-      .rd   (opread.array),
-      .row  (row.source)
-  );
+  // Row engines
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    bnp_row_if row ();
+    bnp_gate_if gate ();
 
-  bnp_act u_act (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .step (step_act.unit),
-      .row  (row.sink),
-      .gate (gate.source)
-  );
+    bnp_mac #(
+        .ENGINE(e)
+    ) u_mac (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .step (step_mac[e].unit),
+        .grp  (grp[e].sink),
+        .rd   (opread[e].array),
+        .row  (row.source)
+    );
 
-  bnp_cell u_cell (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .step  (step_cell.unit),
-      .gate  (gate.sink),
-      .cstate(cstate.sink),
-      .col   (col_bus.source),
-      .mwr   (mwr.source)
-  );
+    bnp_act #(
+        .ENGINE(e)
+    ) u_act (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .step (step_act[e].unit),
+        .row  (row.sink),
+        .gate (gate.source)
+    );
+
+    bnp_cell #(
+        .ENGINE(e)
+    ) u_cell (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .step  (step_cell[e].unit),
+        .gate  (gate.sink),
+        .cstate(cstate[e].sink),
+        .col   (col_bus[e].source),
+        .mwr   (mwr[e].source)
+    );
+  end
 
   bnp_state u_state (
       .clk   (clk),
@@ -273,8 +284,8 @@ module bnp_top
       .step  (step_state.unit),
       .st_rd (st_rd.client),
       .st_wr (st_wr.client),
-      .cstate(cstate.source),
-      .col   (col_bus.sink)
+      .cstate(cstate),
+      .col   (col_bus)
   );
 
 endmodule
