@@ -477,7 +477,7 @@ package bnp_pkg;
 
   // Engine e has a unit in a phase of the given count
   function automatic logic engine_has_units(input logic [DIM_W-1:0] units, input int engine);
-    return units > DIM_W'(engine);
+    return int'(units) > engine;
   endfunction
 
   // a before b in modulo-2^48 order
