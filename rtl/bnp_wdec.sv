@@ -1,10 +1,11 @@
 // Weight decoder. It requests the weight groups and biases of up to two queued steps
-// through its two DMA clients, keeps the weight beats in a banked 256-beat buffer and
-// the bias beats in an eight-beat buffer, and feeds the unpacker, which sends one
-// checked group per cycle to the MAC array. Both buffers are RAMs read ahead into small
-// beat queues. A step that fails, gets a DMA error or is killed is dropped from the
-// buffers by jumping the read pointers over its beats. Both beat streams are registered
-// at the ports, so the buffers and the issuers see every beat a cycle after it arrives.
+// through its two DMA clients, keeps the weight beats in a banked buffer and the bias
+// beats in a smaller one, and feeds the unpacker, which checks up to two groups a cycle
+// and deals them to the group queues of the two row engines by unit parity. Both
+// buffers are RAMs read ahead into small beat queues. A step that fails, gets a DMA
+// error or is killed is dropped from the buffers and the group queues by jumping
+// pointers over its beats and groups. Both beat streams are registered at the ports,
+// so the buffers and the issuers see every beat a cycle after it arrives.
 module bnp_wdec
   import bnp_pkg::*;
   import bnp_wdec_pkg::*;
@@ -14,24 +15,23 @@ module bnp_wdec
     bnp_step_if.unit step,
     bnp_dma_rd_if.client wgt_rd,
     bnp_dma_rd_if.client bias_rd,
-    bnp_wgrp_if.source grp
+    bnp_wgrp_if.source grp[ENGINES]
 );
 
   localparam int WBANK_DEPTH = WBUF_BEATS / 2;
   localparam int WPTR_W = $clog2(WBUF_BEATS);
   localparam int WUSED_W = $clog2(WBUF_BEATS + 1);
-  // Eight bias beats cover 64 rows. They sit in the first eight words of a RAM as deep as
-  // the smallest macro, which takes far fewer cells than 4,096 bits of flops.
-  localparam int BBUF_BEATS = 8;
+  // The bias beats sit in the first words of a RAM as deep as the smallest macro
   localparam int BIAS_RAM_DEPTH = 64;
   localparam int BADDR_W = $clog2(BIAS_RAM_DEPTH);
   localparam int BPTR_W = $clog2(BBUF_BEATS);
   localparam int BUSED_W = $clog2(BBUF_BEATS + 1);
-  localparam int BSLOT_W = $clog2(BIAS_ROWS_PER_BEAT);
   localparam int BIAS_AHEAD = 2;
   localparam int BAHEAD_W = $clog2(BIAS_AHEAD + 1);
-  // A third beat slot hides the cycle a read loses to a write into the same bank
-  localparam int BEAT_SLOTS = 3;
+  // The unpacker needs two beats in view at one beat a cycle. A read is decided without
+  // the pop of its own cycle, and a fourth slot hides that and the cycle a read loses
+  // to a write into the same bank.
+  localparam int BEAT_SLOTS = 4;
   localparam int BEAT_CNT_W = $clog2(BEAT_SLOTS + 1);
   localparam int BEAT_SLOT_W = $clog2(BEAT_SLOTS);
 
@@ -105,7 +105,7 @@ module bnp_wdec
   logic [BEAT_SLOTS-1:0] beat_index;
   logic [BEAT_SLOTS-1:0][BEAT_SLOT_W-1:0] beat_slot;
   logic [BEAT_SLOTS-1:0][AXI_DATA_W-1:0] beat_store;
-  logic [AXI_DATA_W-1:0] head_beat;
+  logic [1:0][AXI_DATA_W-1:0] beat_window;
   logic beat_pop;
   logic [BEAT_SLOTS-1:0] beat_keep;
   logic [BEAT_SLOTS-1:0] beat_valid_next;
@@ -125,28 +125,29 @@ module bnp_wdec
   logic bias_read;
   logic bias_pend;
   logic bias_push;
+  logic bias_bypass;
   logic [BIAS_AHEAD-1:0][AXI_DATA_W-1:0] bias_ahead;
   logic bias_oldest;
   logic [BAHEAD_W-1:0] bias_count;
-  logic [BSLOT_W-1:0] bias_slot;
   logic bias_release;
+  logic [1:0] bias_one;
+  logic [1:0] bias_two;
+  logic [1:0][AXI_DATA_W-1:0] bias_view;
 
   // Unpacker
   logic un_index;
   logic skip;
   logic skip_index;
-  logic un_eor;
-  logic un_matrix_end;
   logic un_step_end;
-  logic extract;
-  logic [1:0] bias_ready;
-  logic [2*ACC_W-1:0] bias_word;
   logic chk_valid;
   logic chk_error;
   logic chk_index;
-  logic out_valid;
-  logic out_index;
-  logic out_final;
+
+  // Group queues
+  logic [ENGINES-1:0] queue_room;
+  logic [ENGINES-1:0][1:0] queue_push;
+  wgroup_t [ENGINES-1:0][1:0] queue_group;
+  logic [ENGINES-1:0][1:0] queue_holds;
 
   // The beat fields load every cycle without an enable, so each port bit drives exactly one
   // flop. That keeps the hold buffering of the unit's input delay off the RAM pins.
@@ -242,7 +243,7 @@ module bnp_wdec
   bnp_wdec_req #(
       .MAX_BURST(AXI_MAX_BEATS),
       .BUF_BEATS(WBUF_BEATS),
-      .MAX_PENDING(AXI_MAX_BEATS),
+      .MAX_PENDING(WGT_MAX_BURSTS),
       .UNITS_FMT0(W8_GROUPS_PER_BEAT),
       .UNITS_FMT1(W4_GROUPS_PER_BEAT),
       .UNIT_W(ROW_W + K_W)
@@ -274,7 +275,7 @@ module bnp_wdec
   );
 
   bnp_wdec_req #(
-      .MAX_BURST(BBUF_BEATS / 2),
+      .MAX_BURST(BIAS_MAX_BEATS),
       .BUF_BEATS(BBUF_BEATS),
       .MAX_PENDING(BBUF_BEATS),
       .UNITS_FMT0(BIAS_ROWS_PER_BEAT),
@@ -376,9 +377,9 @@ module bnp_wdec
     fill = '0;
     for (int i = 0; i < BEAT_SLOTS; i++) begin
       if (beat_keep[i]) begin
-        beat_valid_next[fill] = 1'b1;
-        beat_index_next[fill] = beat_index[i];
-        beat_slot_next[fill] = beat_slot[i];
+        beat_valid_next[BEAT_SLOT_W'(fill)] = 1'b1;
+        beat_index_next[BEAT_SLOT_W'(fill)] = beat_index[i];
+        beat_slot_next[BEAT_SLOT_W'(fill)] = beat_slot[i];
         slot_taken[beat_slot[i]] = 1'b1;
         fill = fill + 1'b1;
       end
@@ -392,9 +393,9 @@ module bnp_wdec
     end
     beat_insert = read_pend && !stop[read_pend_index] && (32'(fill) < BEAT_SLOTS);
     if (beat_insert) begin
-      beat_valid_next[fill] = 1'b1;
-      beat_index_next[fill] = read_pend_index;
-      beat_slot_next[fill]  = free_slot;
+      beat_valid_next[BEAT_SLOT_W'(fill)] = 1'b1;
+      beat_index_next[BEAT_SLOT_W'(fill)] = read_pend_index;
+      beat_slot_next[BEAT_SLOT_W'(fill)]  = free_slot;
     end
   end
 
@@ -417,16 +418,17 @@ module bnp_wdec
   end
 
   always_comb begin
-    head_beat = beat_store[0];
-    for (int p = 1; p < BEAT_SLOTS; p++) begin
-      if (beat_slot[0] == BEAT_SLOT_W'(p)) begin
-        head_beat = beat_store[p];
+    for (int w = 0; w < 2; w++) begin
+      beat_window[w] = beat_store[0];
+      for (int p = 1; p < BEAT_SLOTS; p++) begin
+        if (beat_slot[w] == BEAT_SLOT_W'(p)) begin
+          beat_window[w] = beat_store[p];
+        end
       end
     end
   end
 
   // Bias buffer
-  assign bias_release = extract && un_eor && ((bias_slot == '1) || un_matrix_end);
   assign bias_freed = skip ? bbuf_unread[skip_index] : BUSED_W'(bias_release);
   assign bbuf_stored = bbuf_unread[0] + bbuf_unread[1];
 
@@ -434,6 +436,12 @@ module bnp_wdec
   assign bias_read = !bias_keep && !skip && (32'(bias_count) + 32'(bias_pend) < BIAS_AHEAD) &&
       (32'(bbuf_stored) > 32'(bias_count) + 32'(bias_pend));
   assign bias_push = bias_pend && !skip;
+
+  // An arriving beat holds the port, so a run of arriving beats would starve the read
+  // ahead. When every stored beat is already ahead, the arriving beat is the next one
+  // in order and also goes straight into the read ahead.
+  assign bias_bypass = bias_keep && !skip && !bias_pend &&
+      (32'(bias_count) < BIAS_AHEAD) && (32'(bbuf_stored) == 32'(bias_count));
 
   bnp_ram_1p #(
       .WIDTH(AXI_DATA_W),
@@ -452,7 +460,6 @@ module bnp_wdec
       bbuf_wr <= '0;
       bbuf_rd <= '0;
       bbuf_fetch <= '0;
-      bias_slot <= '0;
       bias_pend <= 1'b0;
       bias_oldest <= 1'b0;
       bias_count <= '0;
@@ -466,20 +473,16 @@ module bnp_wdec
       if (skip) begin
         bbuf_rd <= bbuf_rd + BPTR_W'(bbuf_unread[skip_index]);
         bbuf_fetch <= bbuf_rd + BPTR_W'(bbuf_unread[skip_index]);
-        bias_slot <= '0;
         bias_count <= '0;
       end else begin
-        if (bias_read) begin
+        if (bias_read || bias_bypass) begin
           bbuf_fetch <= bbuf_fetch + 1'b1;
         end
         if (bias_release) begin
           bbuf_rd <= bbuf_rd + 1'b1;
-          bias_slot <= '0;
           bias_oldest <= !bias_oldest;
-        end else if (extract && un_eor) begin
-          bias_slot <= bias_slot + 1'b1;
         end
-        bias_count <= bias_count + BAHEAD_W'(bias_push) - BAHEAD_W'(bias_release);
+        bias_count <= bias_count + BAHEAD_W'(bias_push || bias_bypass) - BAHEAD_W'(bias_release);
       end
     end
   end
@@ -487,13 +490,17 @@ module bnp_wdec
   always_ff @(posedge clk) begin
     if (bias_push) begin
       bias_ahead[bias_oldest^bias_count[0]] <= bias_rdata;
+    end else if (bias_bypass) begin
+      bias_ahead[bias_oldest^bias_count[0]] <= bias_beat_data;
     end
   end
 
-  // Bias of the current row
-  assign bias_word = bias_ahead[bias_oldest][bias_slot*2*ACC_W+:2*ACC_W];
+  // Bias beats of the current rows, oldest first
+  assign bias_view[0] = bias_ahead[bias_oldest];
+  assign bias_view[1] = bias_ahead[!bias_oldest];
   for (genvar e = 0; e < 2; e++) begin : g_bias_ready
-    assign bias_ready[e] = (bbuf_unread[e] != '0) && (bias_count != '0);
+    assign bias_one[e] = (bbuf_unread[e] != '0) && (bias_count != '0);
+    assign bias_two[e] = (32'(bbuf_unread[e]) >= 2) && (32'(bias_count) >= 2);
   end
 
   bnp_wdec_unpack u_unpack (
@@ -506,42 +513,62 @@ module bnp_wdec
       .unpacked(unpacked),
       .drop(drop),
       .stop(stop),
-      .beat_valid(beat_valid[0]),
-      .beat_data(head_beat),
+      .beat_valid(beat_valid[1:0]),
+      .beat_data(beat_window),
       .beat_pop(beat_pop),
-      .bias_ready(bias_ready),
-      .bias_word(bias_word),
-      .extract(extract),
+      .bias_one(bias_one),
+      .bias_two(bias_two),
+      .bias_data(bias_view),
+      .bias_release(bias_release),
       .un_index(un_index),
-      .un_eor(un_eor),
-      .un_matrix_end(un_matrix_end),
       .un_step_end(un_step_end),
       .skip(skip),
       .skip_index(skip_index),
       .chk_valid(chk_valid),
       .chk_error(chk_error),
       .chk_index(chk_index),
-      .out_valid(out_valid),
-      .out_index(out_index),
-      .out_final(out_final),
-      .grp(grp)
+      .room(queue_room),
+      .push(queue_push),
+      .push_group(queue_group)
   );
 
-  // Anything of an entry still between the buffer and the MAC array
+  // Group queue of each engine
+  for (genvar e = 0; e < ENGINES; e++) begin : g_queue
+    bnp_wdec_queue #(
+        .DEPTH(GROUP_QUEUE_DEPTH)
+    ) u_group_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .head(head),
+        .stop(stop),
+        .push(queue_push[e]),
+        .push_index(chk_index),
+        .push_group(queue_group[e]),
+        .room(queue_room[e]),
+        .holds(queue_holds[e]),
+        .grp(grp[e])
+    );
+  end
+
+  // Anything of an entry still between the buffer and the MAC arrays
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       pipe_holds[e] = (read_pend && (read_pend_index == 1'(e))) ||
           (|(beat_valid & ~(beat_index ^ {BEAT_SLOTS{1'(e)}}))) ||
-          (chk_valid && (chk_index == 1'(e))) || (out_valid && (out_index == 1'(e)));
+          (chk_valid && (chk_index == 1'(e)));
+      for (int q = 0; q < ENGINES; q++) begin
+        pipe_holds[e] = pipe_holds[e] || queue_holds[q][e];
+      end
     end
   end
 
-  // Unit events per entry. A stopped step is reported before its outstanding beats
-  // return, and the issuers discard those beats as they arrive.
+  // Unit events per entry. A step is finished once its last group has left both group
+  // queues. A stopped step is reported before its outstanding beats return, and the
+  // issuers discard those beats as they arrive.
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      finish[e] = out_valid && grp.ready && out_final && (out_index == 1'(e));
       idle[e] = unpacked[e] && !pipe_holds[e];
+      finish[e] = idle[e];
       error_valid[e] = 1'b1;
       if (wgt_fault && (wgt_index == 1'(e))) begin
         error_status[e] = (wgt_beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;

@@ -46,7 +46,9 @@ module bnp_wdec_req
     output logic beat_index
 );
 
+  // The list of requests in flight is a power of two deep, so its pointers wrap freely
   localparam int PEND_W = $clog2(MAX_PENDING);
+  localparam int PEND_SLOTS = 1 << PEND_W;
   localparam int USED_W = $clog2(BUF_BEATS + 1);
   localparam int BURST_W = $clog2(MAX_BURST + 1);
   localparam int FULL_FMT0 = MAX_BURST * UNITS_FMT0;
@@ -79,7 +81,7 @@ module bnp_wdec_req
   logic burst_last;
   logic [USED_W-1:0] used;
 
-  pending_t pending[MAX_PENDING];
+  pending_t pending[PEND_SLOTS];
   logic [PEND_W-1:0] pend_rd;
   logic [PEND_W-1:0] pend_wr;
   logic [PEND_W:0] pend_count;
@@ -224,12 +226,12 @@ module bnp_wdec_req
       pend_rd <= '0;
       pend_wr <= '0;
       pend_count <= '0;
-      for (int i = 0; i < MAX_PENDING; i++) begin
+      for (int i = 0; i < PEND_SLOTS; i++) begin
         pending[i] <= '0;
       end
     end else begin
       // A stopped step never takes another beat, even after its entry is reused
-      for (int i = 0; i < MAX_PENDING; i++) begin
+      for (int i = 0; i < PEND_SLOTS; i++) begin
         if (entry_stop[pending[i].index]) begin
           pending[i].discard <= 1'b1;
         end

@@ -1,9 +1,13 @@
-// Row counts at the weight decoder's output: every row handed to the MAC array holds
-// exactly K / LANES groups of one row, a row of a failed or killed step may stop short
-// but never ends early or late, and a step reported OK has handed over its final row
+// Rows of one engine at the weight decoder's output: the engine sees the units of its
+// own parity in increasing order, each phase's rows once each with exactly K / LANES
+// groups, its last row of each phase marked once, and a step reported OK has handed
+// over its final row. A row of a failed or killed step may stop short but never ends
+// early or late.
 module bnp_wdec_rows_sva
   import bnp_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,16 +26,16 @@ module bnp_wdec_rows_sva
   layer_type_e [STEP_TAGS-1:0] ltype;
   logic [STEP_TAGS-1:0][K_W-1:0] gate_groups;
   logic [STEP_TAGS-1:0][K_W-1:0] proj_groups;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] gate_rows;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] proj_rows;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] gate_units;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] proj_units;
 
   always_ff @(posedge clk) begin
     if (cmd_valid) begin
       ltype[cmd.tag] <= cmd.ltype;
       gate_groups[cmd.tag] <= (cmd.k_x + cmd.k_h) >> LANE_W;
       proj_groups[cmd.tag] <= cmd.k_p >> LANE_W;
-      gate_rows[cmd.tag] <= cmd.gate_rows;
-      proj_rows[cmd.tag] <= ROW_W'(cmd.proj);
+      gate_units[cmd.tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE);
+      proj_units[cmd.tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ);
     end
   end
 
@@ -44,7 +48,6 @@ module bnp_wdec_rows_sva
   logic [K_W-1:0] in_next;
   logic [K_W-1:0] in_groups;
   logic in_take;
-  logic [STEP_TAGS-1:0] in_final;
 
   assign in_take   = grp_valid && grp_ready;
   assign in_next   = group.sor ? K_W'(1) : in_count + 1'b1;
@@ -54,34 +57,28 @@ module bnp_wdec_rows_sva
     if (!rst_n) begin
       in_open  <= 1'b0;
       in_count <= '0;
-      in_final <= '0;
-    end else begin
-      if (in_take) begin
-        in_open  <= !group.eor;
-        in_tag   <= group.tag;
-        in_phase <= group.phase;
-        in_meta  <= group.row;
-        in_count <= in_next;
-        if (group.eor && group.row.last &&
-            ((group.phase == PH_PROJ) || (ltype[group.tag] != LT_PLSTM))) begin
-          in_final[group.tag] <= 1'b1;
-        end
-      end
-      if (cmd_valid) begin
-        in_final[cmd.tag] <= 1'b0;
-      end
+    end else if (in_take) begin
+      in_open  <= !group.eor;
+      in_tag   <= group.tag;
+      in_phase <= group.phase;
+      in_meta  <= group.row;
+      in_count <= in_next;
     end
   end
 
-  // Rows in order, by step
+  // Rows of this engine in order, by step
   logic [STEP_TAGS-1:0] row_proj;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] row_count;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] row_unit;
   logic [STEP_TAGS-1:0][1:0] row_gate;
-  logic [STEP_TAGS-1:0][ROW_W-1:0] row_cell;
+  logic [STEP_TAGS-1:0][ROW_W-1:0] row_count;
+  logic [STEP_TAGS-1:0] final_taken;
   logic [TAG_W-1:0] tag;
   row_meta_t expect_meta;
   phase_e expect_phase;
   logic [1:0] last_gate;
+  logic [DIM_W-1:0] units;
+  logic [ROW_W+1:0] engine_rows;
+  logic final_row;
 
   assign tag = group.tag;
 
@@ -91,48 +88,60 @@ module bnp_wdec_rows_sva
       LT_GRU: last_gate = 2'd2;
       default: last_gate = 2'd0;
     endcase
+    if (row_proj[tag]) begin
+      last_gate = 2'd0;
+    end
+    units = row_proj[tag] ? proj_units[tag] : gate_units[tag];
+    engine_rows = (ROW_W + 2)'((32'(units) + 1 - ENGINE) / 2 * (32'(last_gate) + 1));
     expect_meta.tag = tag;
     expect_phase = row_proj[tag] ? PH_PROJ : PH_GATE;
-    if (row_proj[tag]) begin
-      expect_meta.kind  = RK_PROJ;
-      expect_meta.gate  = '0;
-      expect_meta.index = row_count[tag];
-      expect_meta.last  = row_count[tag] == proj_rows[tag] - 1'b1;
-    end else begin
-      expect_meta.kind  = (ltype[tag] == LT_FC) ? RK_FC : RK_GATE;
-      expect_meta.gate  = row_gate[tag];
-      expect_meta.index = (ltype[tag] == LT_FC) ? row_count[tag] : row_cell[tag];
-      expect_meta.last  = row_count[tag] == gate_rows[tag] - 1'b1;
-    end
+    expect_meta.kind = row_proj[tag] ? RK_PROJ : ((ltype[tag] == LT_FC) ? RK_FC : RK_GATE);
+    expect_meta.gate = row_gate[tag];
+    expect_meta.index = ROW_W'(row_unit[tag]);
+    expect_meta.last = (row_gate[tag] == last_gate) && (32'(row_unit[tag]) + 2 >= 32'(units));
+    final_row = expect_meta.last && (row_proj[tag] || !engine_has_units(proj_units[tag], ENGINE));
   end
 
   always_ff @(posedge clk) begin
-    if (in_take && group.eor) begin
-      row_count[tag] <= row_count[tag] + 1'b1;
-      if (row_gate[tag] == last_gate) begin
-        row_gate[tag] <= '0;
-        row_cell[tag] <= row_cell[tag] + 1'b1;
-      end else begin
-        row_gate[tag] <= row_gate[tag] + 1'b1;
+    if (!rst_n) begin
+      final_taken <= '0;
+    end else begin
+      if (in_take && group.eor) begin
+        row_count[tag] <= row_count[tag] + 1'b1;
+        if (row_gate[tag] == last_gate) begin
+          row_gate[tag] <= '0;
+          row_unit[tag] <= row_unit[tag] + DIM_W'(2);
+        end else begin
+          row_gate[tag] <= row_gate[tag] + 1'b1;
+        end
+        if (expect_meta.last) begin
+          row_proj[tag]  <= 1'b1;
+          row_count[tag] <= '0;
+          row_gate[tag]  <= '0;
+          row_unit[tag]  <= DIM_W'(ENGINE);
+        end
+        if (final_row) begin
+          final_taken[tag] <= 1'b1;
+        end
       end
-      if (expect_meta.last && !row_proj[tag]) begin
-        row_proj[tag]  <= 1'b1;
-        row_count[tag] <= '0;
-        row_gate[tag]  <= '0;
-        row_cell[tag]  <= '0;
+      if (cmd_valid) begin
+        row_proj[cmd.tag] <= !engine_has_units(phase_units(cmd.ltype, cmd.cells, cmd.proj,
+                                                           PH_GATE), ENGINE);
+        row_unit[cmd.tag] <= DIM_W'(ENGINE);
+        row_gate[cmd.tag] <= '0;
+        row_count[cmd.tag] <= '0;
+        final_taken[cmd.tag] <= !engine_has_units(phase_units(cmd.ltype, cmd.cells, cmd.proj,
+                                                              PH_GATE), ENGINE) &&
+            !engine_has_units(phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ), ENGINE);
       end
-    end
-    if (cmd_valid) begin
-      row_proj[cmd.tag]  <= 1'b0;
-      row_count[cmd.tag] <= '0;
-      row_gate[cmd.tag]  <= '0;
-      row_cell[cmd.tag]  <= '0;
     end
   end
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_in_same_row :
+  default disable iff (!rst_n);
+
+  a_in_same_row :
   assert property (in_take && !group.sor |->
       in_open && group.tag == in_tag && group.phase == in_phase && group.row == in_meta);
   a_in_count :
@@ -140,20 +149,41 @@ module bnp_wdec_rows_sva
   a_in_eor :
   assert property (in_take |-> group.eor == (in_next == in_groups));
   a_in_order :
-  assert property (in_take |-> group.row == expect_meta && group.phase == expect_phase);
+  assert property (in_take |-> !final_taken[tag] && group.row == expect_meta &&
+      group.phase == expect_phase);
+  a_in_phase_rows :
+  assert property (in_take && group.eor && expect_meta.last |->
+      32'(row_count[tag]) + 1 == 32'(engine_rows));
   a_in_all :
-  assert property (done_valid && done_status == ST_OK |-> in_final[done_tag]);
+  assert property (done_valid && done_status == ST_OK |-> final_taken[done_tag]);
 
 endmodule
 
-bind bnp_wdec bnp_wdec_rows_sva u_rows_sva (
+bind bnp_wdec bnp_wdec_rows_sva #(
+    .ENGINE(0)
+) u_rows_sva0 (
     .clk        (clk),
     .rst_n      (rst_n),
     .cmd_valid  (step.cmd_valid && step.cmd_ready),
     .cmd        (step.cmd),
-    .grp_valid  (grp.valid),
-    .grp_ready  (grp.ready),
-    .group      (grp.group),
+    .grp_valid  (grp[0].valid),
+    .grp_ready  (grp[0].ready),
+    .group      (grp[0].group),
+    .done_valid (step.done_valid),
+    .done_tag   (step.done_tag),
+    .done_status(step.done_status)
+);
+
+bind bnp_wdec bnp_wdec_rows_sva #(
+    .ENGINE(1)
+) u_rows_sva1 (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_valid  (step.cmd_valid && step.cmd_ready),
+    .cmd        (step.cmd),
+    .grp_valid  (grp[1].valid),
+    .grp_ready  (grp[1].ready),
+    .group      (grp[1].group),
     .done_valid (step.done_valid),
     .done_tag   (step.done_tag),
     .done_status(step.done_status)

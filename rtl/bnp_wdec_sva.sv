@@ -16,17 +16,29 @@ module bnp_wdec_sva
     input dma_req_t bias_req,
     input logic bias_beat_valid,
     input logic [AXI_LEN_W:0] bias_pending,
-    input logic [3:0] bias_used,
-    input logic [1:0][3:0] bbuf_unread,
-    input logic [2:0] beat_valid,
-    input logic [2:0][1:0] beat_slot,
+    input logic [$clog2(BBUF_BEATS+1)-1:0] bias_used,
+    input logic [1:0][$clog2(BBUF_BEATS+1)-1:0] bbuf_unread,
+    input logic [3:0] beat_valid,
+    input logic [3:0][1:0] beat_slot,
     input logic read_pend,
     input logic [1:0] bias_count,
     input logic bias_pend,
-    input logic grp_valid,
-    input logic grp_ready,
-    input wgroup_t group,
-    input logic out_stopped
+    input logic extract,
+    input logic pair,
+    input logic beat_pop,
+    input logic bias_release,
+
+    // Group queues
+    input logic [ENGINES-1:0] grp_valid,
+    input logic [ENGINES-1:0] grp_ready,
+    input wgroup_t [ENGINES-1:0] group,
+    input logic [ENGINES-1:0] out_stopped,
+    input logic [ENGINES-1:0][$clog2(GROUP_QUEUE_DEPTH+1)-1:0] queue_stored,
+    input logic [ENGINES-1:0][1:0] queue_push,
+    input wgroup_t [ENGINES-1:0][1:0] queue_group,
+    input logic [ENGINES-1:0] queue_read,
+    input logic [ENGINES-1:0] queue_read_pend,
+    input logic [ENGINES-1:0][2:0] queue_out_valid
 );
 
   default clocking cb @(posedge clk);
@@ -49,7 +61,9 @@ module bnp_wdec_sva
   a_bias_beat_owed :
   assert property (bias_beat_valid |-> bias_pending != '0);
   a_wgt_pending_max :
-  assert property (32'(wgt_pending) <= AXI_MAX_BEATS);
+  assert property (32'(wgt_pending) <= WGT_MAX_BURSTS);
+  a_bias_req_max :
+  assert property (bias_req_valid |-> 32'(bias_req.beats_m1) < BIAS_MAX_BEATS);
 
   // Buffer room covers every beat requested and not yet read, the beat in the port
   // register included
@@ -61,22 +75,34 @@ module bnp_wdec_sva
   assert property (32'(wbuf_unread[0]) + 32'(wbuf_unread[1]) + 32'(wgt_beat_valid) <=
       32'(wgt_used));
   a_bbuf_room :
-  assert property (32'(bias_used) <= 8);
+  assert property (32'(bias_used) <= BBUF_BEATS);
   a_bbuf_unread :
   assert property (32'(bbuf_unread[0]) + 32'(bbuf_unread[1]) <= 32'(bias_used));
   a_bbuf_arriving :
   assert property (32'(bbuf_unread[0]) + 32'(bbuf_unread[1]) + 32'(bias_beat_valid) <=
       32'(bias_used));
   a_beat_queue :
-  assert property ($countones(beat_valid) + 32'(read_pend) <= 3);
+  assert property ($countones(beat_valid) + 32'(read_pend) <= 4);
   a_beat_queue_order :
-  assert property ((!beat_valid[1] || beat_valid[0]) && (!beat_valid[2] || beat_valid[1]));
+  assert property ((!beat_valid[1] || beat_valid[0]) && (!beat_valid[2] || beat_valid[1]) &&
+      (!beat_valid[3] || beat_valid[2]));
 
   // Queued beats sit in distinct store slots
-  a_beat_slots :
-  assert property ((beat_slot[0] < 3) && (!beat_valid[1] || ((beat_slot[1] < 3) &&
-      (beat_slot[1] != beat_slot[0]))) && (!beat_valid[2] || ((beat_slot[2] < 3) &&
-      (beat_slot[2] != beat_slot[0]) && (beat_slot[2] != beat_slot[1]))));
+  for (genvar i = 1; i < 4; i++) begin : g_slots
+    for (genvar k = 0; k < i; k++) begin : g_pair
+      a_beat_slots :
+      assert property (beat_valid[i] |-> beat_slot[i] != beat_slot[k]);
+    end
+  end
+
+  // The second group of a pair comes with the first, and a cycle pops at most one beat
+  // and releases at most one bias beat
+  a_pair :
+  assert property (pair |-> extract);
+  a_pop :
+  assert property (beat_pop |-> extract && beat_valid[0]);
+  a_bias_release :
+  assert property (bias_release |-> extract);
 
   // Bias beats read ahead are beats of the buffer not yet released
   a_bias_ahead :
@@ -84,16 +110,50 @@ module bnp_wdec_sva
   a_bias_ahead_stored :
   assert property (32'(bias_count) + 32'(bias_pend) <= 32'(bbuf_unread[0]) + 32'(bbuf_unread[1]));
 
-  // A group stays until the MAC takes it, unless its step was stopped
-  a_grp_hold :
-  assert property (grp_valid && !grp_ready && !out_stopped |=> grp_valid && $stable(group));
-  a_grp_bias :
-  assert property (grp_valid && !group.eor |-> group.bias_x == '0 && group.bias_h == '0);
-  a_grp_tag :
-  assert property (grp_valid |-> group.row.tag == group.tag);
+  // Per engine: a group stays until the MAC array takes it, unless its step was stopped.
+  // The queue never overflows or underflows, every group goes to the engine of its
+  // unit's parity, and two groups written in one cycle belong to one step.
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    a_grp_hold :
+    assert property (grp_valid[e] && !grp_ready[e] && !out_stopped[e] |=> grp_valid[e] && $stable(
+        group[e]
+    ));
+    a_grp_bias :
+    assert property (grp_valid[e] && !group[e].eor |->
+        group[e].bias_x == '0 && group[e].bias_h == '0);
+    a_grp_tag :
+    assert property (grp_valid[e] |-> group[e].row.tag == group[e].tag);
+    a_grp_engine :
+    assert property (grp_valid[e] |-> group[e].row.index[0] == 1'(e));
+
+    a_queue_max :
+    assert property (32'(queue_stored[e]) <= GROUP_QUEUE_DEPTH);
+    a_queue_push_room :
+    assert property (32'(queue_stored[e]) + 32'(queue_push[e][0]) + 32'(queue_push[e][1]) <=
+        GROUP_QUEUE_DEPTH + 32'(queue_read[e]));
+    a_queue_push_order :
+    assert property (queue_push[e][1] |-> queue_push[e][0]);
+    a_queue_read :
+    assert property (queue_read[e] |-> queue_stored[e] != '0);
+    a_queue_out :
+    assert property ($countones(queue_out_valid[e]) + 32'(queue_read_pend[e]) <= 3);
+    a_queue_out_order :
+    assert property ((!queue_out_valid[e][1] || queue_out_valid[e][0]) &&
+        (!queue_out_valid[e][2] || queue_out_valid[e][1]));
+    for (genvar g = 0; g < 2; g++) begin : g_push
+      a_queue_deal :
+      assert property (queue_push[e][g] |-> queue_group[e][g].row.index[0] == 1'(e));
+    end
+    a_queue_pair_tag :
+    assert property (queue_push[e][1] |-> queue_group[e][1].tag == queue_group[e][0].tag);
+  end
+
+  c_pair :
+  cover property (pair);
 
 endmodule
 
+// The queue connections name both engines
 bind bnp_wdec bnp_wdec_sva u_wdec_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -116,8 +176,20 @@ bind bnp_wdec bnp_wdec_sva u_wdec_sva (
     .read_pend(read_pend),
     .bias_count(bias_count),
     .bias_pend(bias_pend),
-    .grp_valid(grp.valid),
-    .grp_ready(grp.ready),
-    .group(grp.group),
-    .out_stopped(stop[out_index])
+    .extract(u_unpack.extract),
+    .pair(u_unpack.pair),
+    .beat_pop(beat_pop),
+    .bias_release(bias_release),
+    .grp_valid({grp[1].valid, grp[0].valid}),
+    .grp_ready({grp[1].ready, grp[0].ready}),
+    .group({grp[1].group, grp[0].group}),
+    .out_stopped({
+      stop[g_queue[1].u_group_queue.out_index[0]], stop[g_queue[0].u_group_queue.out_index[0]]
+    }),
+    .queue_stored({g_queue[1].u_group_queue.stored_total, g_queue[0].u_group_queue.stored_total}),
+    .queue_push(queue_push),
+    .queue_group(queue_group),
+    .queue_read({g_queue[1].u_group_queue.read_go, g_queue[0].u_group_queue.read_go}),
+    .queue_read_pend({g_queue[1].u_group_queue.read_pend, g_queue[0].u_group_queue.read_pend}),
+    .queue_out_valid({g_queue[1].u_group_queue.out_valid, g_queue[0].u_group_queue.out_valid})
 );

@@ -28,6 +28,7 @@ rtl/bnp_state.sv
 rtl/bnp_state_prefetch.sv
 rtl/bnp_state_issue.sv
 rtl/bnp_state_writer.sv
+rtl/bnp_state_merge.sv
 rtl/bnp_act_pkg.sv
 rtl/bnp_act_table.sv
 rtl/bnp_act_fn.sv
@@ -45,6 +46,7 @@ rtl/bnp_job_fetch.sv
 rtl/bnp_wdec_pkg.sv
 rtl/bnp_wdec_req.sv
 rtl/bnp_wdec_unpack.sv
+rtl/bnp_wdec_queue.sv
 rtl/bnp_wdec.sv
 rtl/bnp_mac_tree.sv
 rtl/bnp_mac_stream.sv

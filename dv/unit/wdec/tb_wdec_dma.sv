@@ -24,6 +24,8 @@ module tb_wdec_dma
   int beat;
   int ready_pct;
   int gap_pct;
+  int min_latency;
+  int max_latency;
   longint last_due;
 
   function automatic void write_beat(input longint unsigned addr,
@@ -42,6 +44,8 @@ module tb_wdec_dma
   initial begin
     ready_pct = 70;
     gap_pct = 20;
+    min_latency = MIN_LATENCY;
+    max_latency = MAX_LATENCY;
     cycle = 0;
     beat = 0;
     last_due = 0;
@@ -67,7 +71,7 @@ module tb_wdec_dma
         pending_t p;
         p.addr  = longint'(port.req.addr);
         p.beats = int'(port.req.beats_m1) + 1;
-        p.due   = cycle + MIN_LATENCY + longint'($urandom_range(0, MAX_LATENCY - MIN_LATENCY));
+        p.due   = cycle + min_latency + longint'($urandom_range(0, max_latency - min_latency));
         if (p.due < last_due) p.due = last_due;
         last_due <= p.due;
         p.err = DE_OK;

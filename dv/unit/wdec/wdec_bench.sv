@@ -1,4 +1,5 @@
-// Weight decoder bench: steps packed from the memory formats, DMA models, group and done checks
+// Weight decoder bench: steps packed from the memory formats, DMA models, group checks per
+// engine against the bench's own deal of units, done checks and group rate
 module wdec_bench
   import bnp_pkg::*;
 #(
@@ -21,6 +22,22 @@ module wdec_bench
     E_KILL
   } fault_e;
 
+  // Directed layer shapes
+  typedef enum int {
+    SH_RANDOM,
+    SH_ODD_LSTM,
+    SH_ONE_CELL,
+    SH_ONE_GRU,
+    SH_PROJ_ONE,
+    SH_FC_ONE,
+    SH_FC_THREE,
+    SH_GRU_ODD,
+    SH_PERF8,
+    SH_PERF4,
+    SH_DENSE4,
+    SH_LONG
+  } shape_e;
+
   // One group as packed in memory, before the decoder
   typedef struct {
     logic [LANES-1:0][W8_W-1:0] weight;
@@ -37,7 +54,7 @@ module wdec_bench
   bnp_step_if step ();
   bnp_dma_rd_if wgt_rd ();
   bnp_dma_rd_if bias_rd ();
-  bnp_wgrp_if grp ();
+  bnp_wgrp_if grp[ENGINES] ();
 
   bnp_wdec u_dut (
       .clk(clk),
@@ -66,12 +83,18 @@ module wdec_bench
       .port (bias_rd)
   );
 
-  // Expected groups of every step, flat
+  // Expected groups of every step, flat in stream order and dealt to the engines
   wgroup_t expected[$];
+  int exp_engine[$];
+  wgroup_t dealt[ENGINES][$];
   int st_start[MAX_STEPS];
   int st_count[MAX_STEPS];
   int st_bound[MAX_STEPS];
   int st_got[MAX_STEPS];
+  int st_start_e[MAX_STEPS][ENGINES];
+  int st_count_e[MAX_STEPS][ENGINES];
+  int st_bound_e[MAX_STEPS][ENGINES];
+  int st_got_e[MAX_STEPS][ENGINES];
   fault_e st_fault[MAX_STEPS];
   status_e st_status[MAX_STEPS];
   step_cmd_t st_cmd[MAX_STEPS];
@@ -87,7 +110,7 @@ module wdec_bench
   int steps_built = 0;
   int steps_checked = 0;
   int groups_checked = 0;
-  int ready_pct = 100;
+  int ready_pct[ENGINES] = '{100, 100};
   longint cycle = 0;
   int seed = 1;
   int fault_hits[8];
@@ -96,6 +119,7 @@ module wdec_bench
   localparam int PAGE_STEPS = 4;
   localparam int PAGE_BYTES = 1 << PAGE_4K_SHIFT;
   bit st_page[MAX_STEPS];
+  shape_e st_shape[MAX_STEPS];
   longint unsigned st_offset[MAX_STEPS][4];
   int page_requests = 0;
 
@@ -118,7 +142,8 @@ module wdec_bench
   function automatic void build_matrix(
       input int sid, input bit proj_matrix, input int rows, input int kx, input int kh,
       input wfmt_e fmt, input int x_cols, input int h_first, input int h_cols,
-      input layer_type_e ltype, input fault_e fault, input int fault_row, inout int bound);
+      input int units, input int rows_per_unit, input fault_e fault, input int fault_row,
+      inout int bound);
     int gpr = (kx + kh) / LANES;
     int kxg = kx / LANES;
     int gpb = (fmt == WF_INT4) ? W4_GROUPS_PER_BEAT : W8_GROUPS_PER_BEAT;
@@ -173,9 +198,11 @@ module wdec_bench
         raw.flag   = (g == gpr - 1);
         raw.resv14 = '0;
         raw.resv15 = '0;
+        // Lane j holds columns j, j + LANES and so on, so its range is its own
         for (int j = 0; j < LANES; j++) begin
-          int lo = xpart ? 0 : h_first / LANES;
-          int hi = xpart ? x_cols / LANES - 1 : (h_first + h_cols) / LANES - 1;
+          int lo = xpart ? 0 : (h_first - j + LANES - 1) / LANES;
+          int hi = xpart ? (x_cols - 1 - j) / LANES : (h_first + h_cols - 1 - j) / LANES;
+          if (hi < lo) $fatal(1, "bench: lane %0d has no column", j);
           raw.offset[j] = OFFSET_W'($urandom_range(lo, hi));
           if (fmt == WF_INT4) raw.weight[j] = W8_W'($signed(4'($urandom())));
           else raw.weight[j] = W8_W'($urandom());
@@ -187,18 +214,11 @@ module wdec_bench
         exp.part = xpart ? PART_X : PART_H;
         exp.sor = (g == 0);
         exp.eor = (g == gpr - 1);
-        exp.row.kind = proj_matrix ? RK_PROJ : ((ltype == LT_FC) ? RK_FC : RK_GATE);
-        if (proj_matrix || ltype == LT_FC) begin
-          exp.row.gate  = '0;
-          exp.row.index = ROW_W'(r);
-        end else if (ltype == LT_GRU) begin
-          exp.row.gate  = 2'(r % 3);
-          exp.row.index = ROW_W'(r / 3);
-        end else begin
-          exp.row.gate  = 2'(r % 4);
-          exp.row.index = ROW_W'(r / 4);
-        end
-        exp.row.last = (r == rows - 1);
+        exp.row.kind = proj_matrix ? RK_PROJ : ((rows_per_unit == 1) ? RK_FC : RK_GATE);
+        exp.row.gate = 2'(r % rows_per_unit);
+        exp.row.index = ROW_W'(r / rows_per_unit);
+        // Each engine's own last row of the phase
+        exp.row.last = (r % rows_per_unit == rows_per_unit - 1) && (r / rows_per_unit + 2 >= units);
         exp.weight   = raw.weight;
         exp.offset   = raw.offset;
         if (exp.eor) begin
@@ -206,6 +226,7 @@ module wdec_bench
           exp.bias_h = bias[r][1];
         end
         expected.push_back(exp);
+        exp_engine.push_back((r / rows_per_unit) % 2);
 
         // Planted format fault
         if (gi == fault_group) begin
@@ -224,7 +245,8 @@ module wdec_bench
             end
             E_COL: begin
               if (xpart) begin
-                raw.offset[lane] = OFFSET_W'($urandom_range(x_cols / LANES, BANK_DEPTH - 1));
+                raw.offset[lane] = OFFSET_W'($urandom_range((x_cols - lane + LANES - 1) / LANES,
+                                                            BANK_DEPTH - 1));
               end else begin
                 raw.offset[lane] = OFFSET_W'($urandom_range(0, h_first / LANES - 1));
               end
@@ -281,11 +303,11 @@ module wdec_bench
     st_beats[sid][area_b] = bias_beats;
   endfunction
 
-  // Random layer for one step
-  function automatic void build_step(input int sid, input fault_e fault, input bit perf,
-                                     input int page = -1);
+  // Layer for one step: random, a page-crossing one or a directed shape
+  function automatic void build_step(input int sid, input fault_e fault,
+                                     input shape_e shape = SH_RANDOM, input int page = -1);
     step_cmd_t cmd;
-    int in_w, cells, proj, rec, rows, kx, kh, kp;
+    int in_w, cells, proj, rec, rows, kx, kh, kp, rows_per_unit;
     int bound;
     bit dense = ($urandom_range(0, 3) == 0);
     bit fault_in_proj;
@@ -296,34 +318,83 @@ module wdec_bench
     cmd.gate_fmt = wfmt_e'($urandom_range(0, 1));
     cmd.proj_fmt = wfmt_e'($urandom_range(0, 1));
     in_w = LANES * $urandom_range(1, max_in);
-    cells = LANES * $urandom_range(1, 3);
-    proj = (cmd.ltype == LT_PLSTM) ? LANES * $urandom_range(1, 3) : 0;
+    // Any cell count, so both parities of the unit count come up. A projection reads
+    // K_p of the cells, so a projected LSTM has at least LANES of them.
+    cells = $urandom_range((cmd.ltype == LT_PLSTM) ? LANES : 1, 3 * LANES);
+    proj = (cmd.ltype == LT_PLSTM) ? $urandom_range(1, 3 * LANES) : 0;
+    kx = -1;
+    kh = -1;
+    kp = -1;
+    case (shape)
+      SH_ODD_LSTM: begin
+        cmd.ltype = LT_LSTM;
+        cells = 2 * LANES + 1;
+        kx = LANES;
+        kh = LANES;
+      end
+      SH_ONE_CELL: begin
+        cmd.ltype = LT_LSTM;
+        cells = 1;
+      end
+      SH_ONE_GRU: begin
+        cmd.ltype = LT_GRU;
+        cells = 1;
+      end
+      SH_PROJ_ONE: begin
+        cmd.ltype = LT_PLSTM;
+        cells = LANES + 3;
+        proj = 1;
+      end
+      SH_FC_ONE: begin
+        cmd.ltype = LT_FC;
+        cells = 1;
+      end
+      SH_FC_THREE: begin
+        cmd.ltype = LT_FC;
+        cells = 3;
+        kx = LANES;
+      end
+      SH_GRU_ODD: begin
+        cmd.ltype = LT_GRU;
+        in_w = 2 * LANES;
+        cells = 2 * LANES + 1;
+        kx = 2 * LANES;
+        kh = LANES;
+      end
+      SH_PERF8, SH_PERF4, SH_LONG: begin
+        cmd.ltype = LT_LSTM;
+        cmd.gate_fmt = (shape == SH_PERF4) ? WF_INT4 : WF_INT8;
+        in_w = 4 * LANES;
+        cells = 128;
+        kx = 2 * LANES;
+        kh = 2 * LANES;
+      end
+      SH_DENSE4: begin
+        cmd.ltype = LT_LSTM;
+        cmd.gate_fmt = WF_INT4;
+        in_w = MAX_COLS / 2;
+        cells = MAX_COLS / 2;
+        kx = in_w;
+        kh = cells;
+      end
+      default: ;
+    endcase
+    if (cmd.ltype != LT_PLSTM) proj = 0;
     case (cmd.ltype)
       LT_PLSTM: rec = proj;
       LT_FC: rec = 0;
       default: rec = cells;
     endcase
     case (cmd.ltype)
-      LT_LSTM, LT_PLSTM: rows = 4 * cells;
-      LT_GRU: rows = 3 * cells;
-      default: rows = cells;
+      LT_LSTM, LT_PLSTM: rows_per_unit = 4;
+      LT_GRU: rows_per_unit = 3;
+      default: rows_per_unit = 1;
     endcase
-    kx = dense ? in_w : LANES * $urandom_range(0, in_w / LANES);
-    kh = dense ? rec : LANES * $urandom_range(0, rec / LANES);
+    rows = rows_per_unit * cells;
+    if (kx < 0) kx = dense ? in_w : LANES * $urandom_range(0, in_w / LANES);
+    if (kh < 0) kh = (dense && rec % LANES == 0) ? rec : LANES * $urandom_range(0, rec / LANES);
     if (kx + kh == 0) kx = LANES;
-    kp = (cmd.ltype == LT_PLSTM) ? LANES * $urandom_range(1, cells / LANES) : 0;
-    if (perf) begin
-      cmd.ltype = LT_LSTM;
-      cmd.gate_fmt = WF_INT8;
-      in_w = 4 * LANES;
-      cells = 3 * LANES;
-      proj = 0;
-      rec = cells;
-      rows = 4 * cells;
-      kx = 2 * LANES;
-      kh = 2 * LANES;
-      kp = 0;
-    end
+    if (kp < 0) kp = (cmd.ltype == LT_PLSTM) ? LANES * $urandom_range(1, cells / LANES) : 0;
     if (page >= 0) begin
       cmd.ltype = (page == 1) ? LT_GRU : ((page >= 2) ? LT_PLSTM : LT_LSTM);
       cmd.gate_fmt = wfmt_e'(page % 2);
@@ -332,7 +403,8 @@ module wdec_bench
       cells = 3 * LANES;
       proj = (cmd.ltype == LT_PLSTM) ? 3 * LANES : 0;
       rec = (cmd.ltype == LT_PLSTM) ? proj : cells;
-      rows = (cmd.ltype == LT_GRU) ? 3 * cells : 4 * cells;
+      rows_per_unit = (cmd.ltype == LT_GRU) ? 3 : 4;
+      rows = rows_per_unit * cells;
       kx = in_w;
       kh = rec;
       kp = (cmd.ltype == LT_PLSTM) ? cells : 0;
@@ -354,6 +426,7 @@ module wdec_bench
     cmd.tenant = TENANT_W'($urandom());
     cmd.slot = SLOT_W'($urandom());
     st_page[sid] = (page >= 0);
+    st_shape[sid] = shape;
     for (int a = 0; a < 4; a++) begin
       st_beats[sid][a]  = 0;
       st_asked[sid][a]  = 0;
@@ -363,10 +436,10 @@ module wdec_bench
     fault_in_proj = (cmd.ltype == LT_PLSTM) && ($urandom_range(0, 1) == 1);
     bound = -1;
     if (fault == E_EARLY && fault_in_proj && kp < 2 * LANES) fault_in_proj = 1'b0;
-    build_matrix(sid, 1'b0, rows, kx, kh, cmd.gate_fmt, in_w, in_w, rec, cmd.ltype,
+    build_matrix(sid, 1'b0, rows, kx, kh, cmd.gate_fmt, in_w, in_w, rec, cells, rows_per_unit,
                  fault_in_proj ? E_NONE : fault, $urandom_range(0, rows - 1), bound);
     if (cmd.ltype == LT_PLSTM) begin
-      build_matrix(sid, 1'b1, proj, kp, 0, cmd.proj_fmt, cells, cells, 0, cmd.ltype,
+      build_matrix(sid, 1'b1, proj, kp, 0, cmd.proj_fmt, cells, cells, 0, proj, 1,
                    fault_in_proj ? fault : E_NONE, $urandom_range(0, proj - 1), bound);
     end
     cmd.gate_wptr = AXI_ADDR_W'(matrix_base(sid, 0));
@@ -386,6 +459,21 @@ module wdec_bench
     st_bound[sid] = (fault == E_NONE || fault == E_KILL) ? st_count[sid] : (bound - st_start[sid]);
     if (fault != E_NONE && fault != E_KILL && st_bound[sid] < 0) begin
       $fatal(1, "bench: fault %s of step %0d was not planted", fault.name(), sid);
+    end
+
+    // Deal the step's groups to the engines, each bound counting its groups ahead of
+    // the step's bound
+    for (int e = 0; e < ENGINES; e++) begin
+      st_start_e[sid][e] = dealt[e].size();
+      st_count_e[sid][e] = 0;
+      st_bound_e[sid][e] = 0;
+      st_got_e[sid][e] = 0;
+    end
+    for (int i = 0; i < st_count[sid]; i++) begin
+      int e = exp_engine[st_start[sid]+i];
+      dealt[e].push_back(expected[st_start[sid]+i]);
+      st_count_e[sid][e]++;
+      if (i < st_bound[sid]) st_bound_e[sid][e]++;
     end
   endfunction
 
@@ -421,29 +509,32 @@ module wdec_bench
     end
   endtask
 
-  function automatic void check_group(input wgroup_t got);
+  function automatic void check_group(input int e, input wgroup_t got);
     int sid = tag_step[got.tag];
     wgroup_t exp;
     if (sid < 0) begin
-      fail($sformatf("group with tag %0d of no step in flight", got.tag));
+      fail($sformatf("engine %0d: group with tag %0d of no step in flight", e, got.tag));
       return;
     end
-    if (st_got[sid] >= st_bound[sid]) begin
+    if (st_got_e[sid][e] >= st_bound_e[sid][e]) begin
       fail($sformatf(
-           "step %0d (%s): group %0d past its bound %0d",
+           "step %0d (%s): engine %0d group %0d past its bound %0d",
            sid,
            st_fault[sid].name(),
-           st_got[sid],
-           st_bound[sid]
+           e,
+           st_got_e[sid][e],
+           st_bound_e[sid][e]
            ));
       return;
     end
-    exp = expected[st_start[sid]+st_got[sid]];
+    exp = dealt[e][st_start_e[sid][e]+st_got_e[sid][e]];
     exp.tag = got.tag;
     exp.row.tag = got.tag;
     if (got !== exp) begin
-      fail($sformatf("step %0d group %0d: got %p expected %p", sid, st_got[sid], got, exp));
+      fail($sformatf("step %0d engine %0d group %0d: got %p expected %p", sid, e,
+                     st_got_e[sid][e], got, exp));
     end
+    st_got_e[sid][e]++;
     st_got[sid]++;
     groups_checked++;
   endfunction
@@ -479,8 +570,11 @@ module wdec_bench
            ));
     end
     if (status == ST_OK) begin
-      if (st_got[sid] != st_count[sid]) begin
-        fail($sformatf("step %0d OK after %0d of %0d groups", sid, st_got[sid], st_count[sid]));
+      for (int e = 0; e < ENGINES; e++) begin
+        if (st_got_e[sid][e] != st_count_e[sid][e]) begin
+          fail($sformatf("step %0d OK after %0d of engine %0d's %0d groups", sid,
+                         st_got_e[sid][e], e, st_count_e[sid][e]));
+        end
       end
       for (int a = 0; a < 4; a++) begin
         if (st_asked[sid][a] != st_beats[sid][a]) begin
@@ -493,6 +587,7 @@ module wdec_bench
                ));
         end
       end
+      if (st_count_e[sid][1] == 0) one_engine_steps++;
     end else if (st_fault[sid] != E_KILL) begin
       fault_hits[st_fault[sid]]++;
     end else begin
@@ -503,29 +598,49 @@ module wdec_bench
     steps_checked++;
   endfunction
 
-  // Groups of the throughput step
+  // Group rate of the measured steps: takes per engine between the first and last take
   int perf_step = -1;
-  int perf_groups = 0;
-  longint perf_start = 0;
-  longint perf_last = 0;
+  int perf_groups[ENGINES];
+  longint perf_first[ENGINES];
+  longint perf_last[ENGINES];
+  int one_engine_steps = 0;
+
+  // Coverage of the decoder's own cases, read from its state: never an expected value
+  int cov_straddle = 0;
+  int cov_split_pair = 0;
+  int cov_full[ENGINES];
+
   always @(posedge clk) begin
-    if (rst_n && grp.valid && grp.ready && perf_step >= 0 && tag_step[grp.group.tag] == perf_step) begin
-      if (perf_groups == 0) perf_start = cycle;
-      perf_last = cycle;
-      perf_groups++;
+    if (rst_n) begin
+      if (u_dut.u_unpack.pair && u_dut.u_unpack.straddle) cov_straddle++;
+      if (u_dut.queue_push[0][0] && u_dut.queue_push[1][0]) cov_split_pair++;
+      if (32'(u_dut.g_queue[0].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[0]++;
+      if (32'(u_dut.g_queue[1].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[1]++;
     end
   end
 
   // Monitors
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_monitor
+    always @(posedge clk) begin
+      if (rst_n && grp[e].valid && grp[e].ready) begin
+        check_group(e, grp[e].group);
+        if (perf_step >= 0 && tag_step[grp[e].group.tag] == perf_step) begin
+          if (perf_groups[e] == 0) perf_first[e] = cycle;
+          perf_last[e] = cycle;
+          perf_groups[e]++;
+        end
+      end
+      grp[e].ready <= ($urandom_range(0, 99) < ready_pct[e]);
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
       if (wgt_rd.req_valid && wgt_rd.req_ready) check_request(wgt_rd.req, 1'b0);
       if (bias_rd.req_valid && bias_rd.req_ready) check_request(bias_rd.req, 1'b1);
-      if (grp.valid && grp.ready) check_group(grp.group);
       if (step.done_valid) check_done(step.done_tag, step.done_status);
     end
-    grp.ready <= ($urandom_range(0, 99) < ready_pct);
   end
 
   // Kill the marked steps after a number of their groups
@@ -546,7 +661,7 @@ module wdec_bench
   end
 
   // Scheduler side: a command whenever the unit has room
-  task automatic issue_step(input int sid);
+  task automatic issue_step(input int sid, input int gap = 30);
     int tag = -1;
     while (tag < 0) begin
       @(negedge clk);
@@ -562,7 +677,7 @@ module wdec_bench
     step.cmd_valid = 1'b1;
     @(negedge clk);
     step.cmd_valid = 1'b0;
-    repeat ($urandom_range(0, 30)) @(negedge clk);
+    repeat ($urandom_range(0, gap)) @(negedge clk);
   endtask
 
   task automatic drain(input int limit);
@@ -574,10 +689,64 @@ module wdec_bench
     if (order.size() != 0) fail($sformatf("%0d steps not reported", order.size()));
   endtask
 
+  // One measured step alone with a zero-latency memory and both engines always ready.
+  // Bubbles are cycles between an engine's first and last group without a group.
+  task automatic measure(input int sid, input real min_rate);
+    longint first, last;
+    int total, bubbles;
+    real rate;
+    ready_pct = '{100, 100};
+    u_wgt_mem.gap_pct = 0;
+    u_wgt_mem.ready_pct = 100;
+    u_wgt_mem.min_latency = 0;
+    u_wgt_mem.max_latency = 0;
+    u_bias_mem.gap_pct = 0;
+    u_bias_mem.ready_pct = 100;
+    u_bias_mem.min_latency = 0;
+    u_bias_mem.max_latency = 0;
+    perf_groups = '{0, 0};
+    repeat (2) @(negedge clk);
+    perf_step = sid;
+    issue_step(sid, 0);
+    drain(400000);
+    perf_step = -1;
+    first = (perf_first[0] < perf_first[1]) ? perf_first[0] : perf_first[1];
+    last = (perf_last[0] > perf_last[1]) ? perf_last[0] : perf_last[1];
+    total = perf_groups[0] + perf_groups[1];
+    rate = real'(total) / real'(last - first + 1);
+    bubbles = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      bubbles += int'(perf_last[e] - perf_first[e] + 1) - perf_groups[e];
+    end
+    $display("%s: %s step, %0d groups in %0d cycles, %.3f groups per cycle, %0d bubbles",
+             NAME, st_shape[sid].name(), total, last - first + 1, rate, bubbles);
+    if (total != st_count[sid]) fail($sformatf("%s step incomplete", st_shape[sid].name()));
+    if (bubbles != 0) fail($sformatf("%s step: an engine starved", st_shape[sid].name()));
+    if (rate < min_rate) begin
+      fail($sformatf("%s step: %.3f groups per cycle, below %.2f", st_shape[sid].name(), rate,
+                     min_rate));
+    end
+    u_wgt_mem.min_latency = 4;
+    u_wgt_mem.max_latency = 80;
+    u_bias_mem.min_latency = 4;
+    u_bias_mem.max_latency = 40;
+  endtask
+
   fault_e plan[$];
+  shape_e directed[] = '{
+      SH_ODD_LSTM,
+      SH_ONE_CELL,
+      SH_ONE_GRU,
+      SH_PROJ_ONE,
+      SH_FC_ONE,
+      SH_FC_THREE,
+      SH_GRU_ODD,
+      SH_GRU_ODD
+  };
 
   initial begin
     int steps;
+    int first_directed, stall_step, kill_step, perf8_step, perf4_step, dense_step;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     steps = 48;
@@ -587,7 +756,6 @@ module wdec_bench
     step.cmd = '0;
     step.kill_valid = 1'b0;
     step.kill_tag = '0;
-    grp.ready = 1'b1;
 
     // Every fault kind at least twice, the rest clean
     for (int f = 1; f < 8; f++) begin
@@ -600,16 +768,32 @@ module wdec_bench
     plan.push_front(E_NONE);
 
     foreach (plan[i]) begin
-      build_step(steps_built, plan[i], 1'b0);
+      build_step(steps_built, plan[i]);
       steps_built++;
     end
     for (int page = 0; page < PAGE_STEPS; page++) begin
-      build_step(steps_built, E_NONE, 1'b0, page);
+      build_step(steps_built, E_NONE, SH_RANDOM, page);
       steps_built++;
     end
-    // Throughput step: INT8 rows of four groups, no gaps anywhere
-    perf_step = steps_built;
-    build_step(steps_built, E_NONE, 1'b1);
+    first_directed = steps_built;
+    foreach (directed[i]) begin
+      build_step(steps_built, E_NONE, directed[i]);
+      steps_built++;
+    end
+    stall_step = steps_built;
+    build_step(steps_built, E_NONE, SH_LONG);
+    steps_built++;
+    kill_step = steps_built;
+    build_step(steps_built, E_NONE, SH_LONG);
+    steps_built++;
+    perf8_step = steps_built;
+    build_step(steps_built, E_NONE, SH_PERF8);
+    steps_built++;
+    perf4_step = steps_built;
+    build_step(steps_built, E_NONE, SH_PERF4);
+    steps_built++;
+    dense_step = steps_built;
+    build_step(steps_built, E_NONE, SH_DENSE4);
     steps_built++;
 
     repeat (5) @(negedge clk);
@@ -631,48 +815,89 @@ module wdec_bench
     for (int sid = 0; sid < 2; sid++) begin
       for (int a = 0; a < 4; a++) st_asked[sid][a] = 0;
       st_got[sid] = 0;
+      for (int e = 0; e < ENGINES; e++) st_got_e[sid][e] = 0;
     end
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int sid = 0; sid < perf_step; sid++) begin
-      case (sid % 4)
-        0: ready_pct = 100;
-        1: ready_pct = 70;
-        2: ready_pct = 30;
-        default: ready_pct = 90;
-      endcase
+    // Random and directed steps, each engine's ready of its own
+    for (int sid = 0; sid < stall_step; sid++) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        case ((sid + 3 * e) % 5)
+          0: ready_pct[e] = 100;
+          1: ready_pct[e] = 70;
+          2: ready_pct[e] = 30;
+          3: ready_pct[e] = 5;
+          default: ready_pct[e] = 90;
+        endcase
+      end
       u_wgt_mem.gap_pct = (sid % 3 == 0) ? 0 : 30;
       u_bias_mem.ready_pct = (sid % 5 == 0) ? 100 : 60;
       issue_step(sid);
     end
-    drain(200000);
-    ready_pct = 100;
+    drain(400000);
+
+    // Both queues full: engine 1 stops, then is slow while engine 0 runs, then the other
+    // way round
+    ready_pct = '{100, 0};
     u_wgt_mem.gap_pct = 0;
-    u_wgt_mem.ready_pct = 100;
-    u_bias_mem.gap_pct = 0;
-    u_bias_mem.ready_pct = 100;
-    repeat (2) @(negedge clk);
-    issue_step(perf_step);
-    drain(200000);
-    repeat (200) @(posedge clk);
-    if (perf_groups != st_count[perf_step]) fail("throughput step incomplete");
-    else if (real'(perf_groups) / real'(perf_last - perf_start + 1) < 0.95) begin
-      fail($sformatf("throughput step: %0d groups took %0d cycles", perf_groups,
-                     perf_last - perf_start + 1));
+    issue_step(stall_step, 0);
+    repeat (600) @(negedge clk);
+    ready_pct = '{100, 10};
+    repeat (1500) @(negedge clk);
+    ready_pct = '{10, 100};
+    repeat (1500) @(negedge clk);
+    ready_pct = '{100, 100};
+    drain(400000);
+    if (cov_full[0] == 0 || cov_full[1] == 0) begin
+      fail($sformatf("group queues never full: %0d and %0d cycles", cov_full[0], cov_full[1]));
     end
-    $display("%s: throughput step %0d groups in %0d cycles", NAME, perf_groups,
-             perf_last - perf_start + 1);
+
+    // Kill while the engines are at different units: engine 1 stopped, engine 0 ahead
+    ready_pct = '{100, 100};
+    issue_step(kill_step, 0);
+    while (st_got_e[kill_step][1] < 16) @(negedge clk);
+    ready_pct = '{100, 0};
+    // Engine 0 gets ahead by about a queue of engine 1's groups
+    while (st_got_e[kill_step][0] < 16 + GROUP_QUEUE_DEPTH * 3 / 4) @(negedge clk);
+    begin
+      int unit0, unit1;
+      unit0 = int'(dealt[0][st_start_e[kill_step][0]+st_got_e[kill_step][0]-1].row.index);
+      unit1 = (st_got_e[kill_step][1] == 0) ? -1 :
+          int'(dealt[1][st_start_e[kill_step][1]+st_got_e[kill_step][1]-1].row.index);
+      $display("%s: kill with engine 0 at unit %0d and engine 1 at unit %0d", NAME, unit0,
+               unit1);
+      if (unit0 < unit1 + 4) fail("kill step: the engines are not apart");
+    end
+    st_fault[kill_step] = E_KILL;
+    st_kill_at[kill_step] = 0;
+    repeat (20) @(negedge clk);
+    ready_pct = '{100, 100};
+    drain(400000);
+    if (!st_reported[kill_step]) fail("kill step not reported");
+
+    // Group rates
+    measure(perf8_step, 1.95);
+    measure(perf4_step, 1.95);
+    measure(dense_step, 1.95);
+    repeat (200) @(posedge clk);
 
     if (u_wgt_mem.outstanding() != 0 || u_bias_mem.outstanding() != 0) begin
       fail("DMA requests still outstanding at the end");
     end
-    if (grp.valid || wgt_rd.req_valid || bias_rd.req_valid) fail("decoder not idle at the end");
+    if (grp[0].valid || grp[1].valid || wgt_rd.req_valid || bias_rd.req_valid) begin
+      fail("decoder not idle at the end");
+    end
     for (int f = 1; f < 8; f++) begin
       if (fault_hits[f] == 0) fail($sformatf("fault %s never seen", fault_e'(f)));
     end
     if (page_requests == 0) fail("no weight request of a page step started past its first page");
+    if (one_engine_steps == 0) fail("no step with a single unit passed");
+    if (cov_straddle == 0) fail("no INT4 pair across two beats");
+    if (cov_split_pair == 0) fail("no pair dealt to both engines");
     $display("%s: %0d weight requests of page steps past their first page", NAME, page_requests);
+    $display("%s: %0d pairs across two beats, %0d pairs split between the engines", NAME,
+             cov_straddle, cov_split_pair);
     $display("%s: %0d steps, %0d groups checked, %0d cycles, LANES %0d", NAME, steps_checked,
              groups_checked, cycle, LANES);
     if (errors != 0) $fatal(1, "FAIL %s with %0d errors", NAME, errors);
@@ -682,7 +907,7 @@ module wdec_bench
 
   // Watchdog
   initial begin
-    #4000000;
+    #40000000;
     $fatal(1, "FAIL %s watchdog", NAME);
   end
 
