@@ -1,7 +1,8 @@
 // Operand buffer. Two halves of LANES banks hold the [x;h] operands of a step or the
-// m_t columns of a projected step. The loader streams x_t and h_t-1 of the next step
-// into a free half with several requests in flight, the array reads the running
-// step's half, and the cell update writes m_t into the half the running step claimed.
+// m_t columns of a projected step, and every bank has one copy per engine, which that
+// engine's array reads. The loader streams x_t and h_t-1 of the next step into both
+// copies of a free half, and the two cell updates write m_t into the half the running
+// step claimed. A half is released once every engine with work in the phase has ended it.
 module bnp_opbuf
   import bnp_pkg::*;
 (
@@ -9,14 +10,14 @@ module bnp_opbuf
     input logic rst_n,
     bnp_step_if.unit step,
     bnp_dma_rd_if.client op_rd,
-    bnp_opread_if.buffer rd,
-    bnp_mwr_if.sink mwr
+    bnp_opread_if.buffer rd[ENGINES],
+    bnp_mwr_if.sink mwr[ENGINES]
 );
 
   localparam int HALVES = 2;
   localparam int QUEUE = 2;
   localparam int BANK_W = STREAMS * W8_W;
-  localparam int RELEASE_DELAY = rd.OPREAD_LATENCY;
+  localparam int RELEASE_DELAY = rd[0].OPREAD_LATENCY;
 
   // Up to 64 beats per request and 8 requests in flight cover 512 cycles of latency
   localparam int REQ_BEATS = 64;
@@ -71,9 +72,9 @@ module bnp_opbuf
   logic [QUEUE-1:0] slot_claimed;
   logic [QUEUE-1:0] slot_m_held;
   logic [QUEUE-1:0] slot_m_half;
-  logic [QUEUE-1:0] slot_m_done;
-  logic [QUEUE-1:0] slot_gate_seen;
-  logic [QUEUE-1:0] slot_proj_seen;
+  logic [QUEUE-1:0][ENGINES-1:0] slot_m_done;
+  logic [QUEUE-1:0][ENGINES-1:0] slot_gate_seen;
+  logic [QUEUE-1:0][ENGINES-1:0] slot_proj_seen;
   logic [QUEUE-1:0] slot_gate_fin;
   logic [QUEUE-1:0] slot_proj_fin;
   logic [QUEUE-1:0][REQ_CNT_W-1:0] slot_pending;
@@ -123,15 +124,17 @@ module bnp_opbuf
   logic [STREAMS-1:0] beat_zero;
   logic land_write;
 
-  // m_t stage
-  logic mt_valid;
-  logic mt_slot;
-  logic mt_half;
-  logic mt_last;
-  logic [COL_W-1:0] mt_col;
-  logic [BANK_W-1:0] mt_data;
-  logic mt_accept;
-  logic mt_write;
+  // m_t stage, per engine
+  logic [ENGINES-1:0] mwr_valid;
+  logic [ENGINES-1:0][TAG_W-1:0] mwr_tag;
+  logic [ENGINES-1:0] mt_valid;
+  logic [ENGINES-1:0] mt_slot;
+  logic [ENGINES-1:0] mt_half;
+  logic [ENGINES-1:0] mt_last;
+  logic [ENGINES-1:0][COL_W-1:0] mt_col;
+  logic [ENGINES-1:0][BANK_W-1:0] mt_data;
+  logic [ENGINES-1:0] mt_accept;
+  logic [ENGINES-1:0] mt_write;
 
   // Half allocation
   logic [HALVES-1:0] half_busy;
@@ -144,28 +147,42 @@ module bnp_opbuf
   logic start_slot;
   logic start_half;
 
-  // Release delay lines
+  // Phase ends and release delay lines
+  logic [ENGINES-1:0] gate_end_hit;
+  logic [ENGINES-1:0] proj_end_hit;
+  logic gate_all_end;
+  logic proj_all_end;
   logic [RELEASE_DELAY-1:0] gate_release;
   logic [RELEASE_DELAY-1:0] proj_release;
-  logic gate_end_hit;
-  logic proj_end_hit;
+  logic [DIM_W-1:0] push_gate_units;
+  logic [DIM_W-1:0] push_proj_units;
+  logic [ENGINES-1:0] push_gate_idle;
+  logic [ENGINES-1:0] push_proj_idle;
+
+  // Array side, per engine
+  logic [ENGINES-1:0] rd_valid;
+  logic [ENGINES-1:0] rd_half;
+  logic [ENGINES-1:0][LANES-1:0][OFFSET_W-1:0] rd_offset;
+  logic [ENGINES-1:0] gate_ready;
+  logic [ENGINES-1:0] proj_ready;
 
   // Done and kill
   logic done_now;
   logic [QUEUE-1:0] unused_kill_hit;
   logic push;
 
-  // Bank ports
-  logic [HALVES-1:0][LANES-1:0] bank_en;
-  logic [HALVES-1:0][LANES-1:0] bank_we;
-  logic [HALVES-1:0][LANES-1:0][OFFSET_W-1:0] bank_addr;
-  logic [HALVES-1:0][LANES-1:0][BANK_W-1:0] bank_wdata;
-  logic [HALVES-1:0][LANES-1:0][BANK_W-1:0] bank_rdata;
+  // Bank ports. Writes go to every copy of a bank, reads come from the engine's own copy.
   logic [HALVES-1:0][LANES-1:0] land_hit;
-  logic [HALVES-1:0][LANES-1:0] mt_hit;
-  logic [HALVES-1:0][LANES-1:0] read_hit;
-  logic read_half_q;
-  logic [LANES-1:0][BANK_W-1:0] read_data_q;
+  logic [HALVES-1:0][LANES-1:0][ENGINES-1:0] mt_hit;
+  logic [HALVES-1:0][LANES-1:0] bank_we;
+  logic [HALVES-1:0][LANES-1:0][OFFSET_W-1:0] write_addr;
+  logic [HALVES-1:0][LANES-1:0][BANK_W-1:0] write_data;
+  logic [HALVES-1:0][ENGINES-1:0][LANES-1:0] read_hit;
+  logic [HALVES-1:0][ENGINES-1:0][LANES-1:0] bank_en;
+  logic [HALVES-1:0][ENGINES-1:0][LANES-1:0][OFFSET_W-1:0] bank_addr;
+  logic [HALVES-1:0][ENGINES-1:0][LANES-1:0][BANK_W-1:0] bank_rdata;
+  logic [ENGINES-1:0] read_half_q;
+  logic [ENGINES-1:0][LANES-1:0][BANK_W-1:0] read_data_q;
 
   assign next = ~head;
 
@@ -333,41 +350,66 @@ module bnp_opbuf
 
   assign land_write = land_valid && !slot_drop[land_slot];
 
-  // m_t writes of the running step
-  assign mt_accept = mwr.valid && slot_valid[head] && slot_m_held[head] && !slot_drop[head] &&
-                     (mwr.tag == slot_tag[head]);
+  // Array ports and m_t writers of the engines
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    assign rd_valid[e] = rd[e].rd_valid;
+    assign rd_half[e] = rd[e].rd_half;
+    assign rd_offset[e] = rd[e].rd_offset;
+    assign gate_end_hit[e] = rd[e].gate_end && slot_valid[head] &&
+                             (rd[e].end_tag == slot_tag[head]);
+    assign proj_end_hit[e] = rd[e].proj_end && slot_valid[head] &&
+                             (rd[e].end_tag == slot_tag[head]);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mt_valid <= 1'b0;
-    end else begin
-      mt_valid <= mt_accept;
+    assign rd[e].gate_ready = gate_ready[e];
+    assign rd[e].gate_tag = slot_tag[head];
+    assign rd[e].gate_half = slot_xh_half[head];
+    assign rd[e].proj_ready = proj_ready[e];
+    assign rd[e].proj_tag = slot_tag[head];
+    assign rd[e].proj_half = slot_m_half[head];
+    assign rd[e].rd_data = read_data_q[e];
+
+    // m_t writes of the running step
+    assign mwr_valid[e] = mwr[e].valid;
+    assign mwr_tag[e] = mwr[e].tag;
+    assign mt_accept[e] = mwr_valid[e] && slot_valid[head] && slot_m_held[head] &&
+                          !slot_drop[head] && (mwr_tag[e] == slot_tag[head]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mt_valid[e] <= 1'b0;
+      end else begin
+        mt_valid[e] <= mt_accept[e];
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (mwr_valid[e]) begin
+        mt_slot[e] <= head;
+        mt_half[e] <= slot_m_half[head];
+        mt_last[e] <= mwr[e].last;
+        mt_col[e]  <= mwr[e].col;
+        mt_data[e] <= mwr[e].data;
+      end
+    end
+
+    assign mt_write[e] = mt_valid[e] && !slot_drop[mt_slot[e]];
   end
 
-  always_ff @(posedge clk) begin
-    if (mwr.valid) begin
-      mt_slot <= head;
-      mt_half <= slot_m_half[head];
-      mt_last <= mwr.last;
-      mt_col  <= mwr.col;
-      mt_data <= mwr.data;
-    end
-  end
-
-  assign mt_write = mt_valid && !slot_drop[mt_slot];
-
-  // Phase ends release their half after the last read has left the RAM
-  assign gate_end_hit = rd.gate_end && slot_valid[head] && (rd.end_tag == slot_tag[head]);
-  assign proj_end_hit = rd.proj_end && slot_valid[head] && (rd.end_tag == slot_tag[head]);
+  // A phase ends with the end pulse that completes the set of engines. An engine with no
+  // unit in the phase counts as ended from the command. The half is released after the
+  // last read has left the RAM.
+  assign gate_all_end = (gate_end_hit != '0) && ((slot_gate_seen[head] | gate_end_hit) == '1) &&
+                        (slot_gate_seen[head] != '1);
+  assign proj_all_end = (proj_end_hit != '0) && ((slot_proj_seen[head] | proj_end_hit) == '1) &&
+                        (slot_proj_seen[head] != '1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gate_release <= '0;
       proj_release <= '0;
     end else begin
-      gate_release <= {gate_release[RELEASE_DELAY-2:0], gate_end_hit};
-      proj_release <= {proj_release[RELEASE_DELAY-2:0], proj_end_hit};
+      gate_release <= {gate_release[RELEASE_DELAY-2:0], gate_all_end};
+      proj_release <= {proj_release[RELEASE_DELAY-2:0], proj_all_end};
     end
   end
 
@@ -381,6 +423,17 @@ module bnp_opbuf
       slot_error[s] = op_rd.beat_valid && (op_rd.beat_err != DE_OK) &&
           (req_head.queue_slot == 1'(s));
       slot_error_status[s] = (op_rd.beat_err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
+    end
+  end
+
+  // Engines with no unit in a phase
+  assign push_gate_units = phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_GATE);
+  assign push_proj_units = phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_PROJ);
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      push_gate_idle[e] = !engine_has_units(push_gate_units, e);
+      push_proj_idle[e] = !engine_has_units(push_proj_units, e);
     end
   end
 
@@ -458,17 +511,15 @@ module bnp_opbuf
       if (land_write && land_done) begin
         slot_loaded[land_slot] <= 1'b1;
       end
-      if (mt_write && mt_last) begin
-        slot_m_done[mt_slot] <= 1'b1;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (mt_write[e] && mt_last[e]) begin
+          slot_m_done[mt_slot[e]][e] <= 1'b1;
+        end
       end
 
       // Phase ends and releases
-      if (gate_end_hit) begin
-        slot_gate_seen[head] <= 1'b1;
-      end
-      if (proj_end_hit) begin
-        slot_proj_seen[head] <= 1'b1;
-      end
+      slot_gate_seen[head] <= slot_gate_seen[head] | gate_end_hit;
+      slot_proj_seen[head] <= slot_proj_seen[head] | proj_end_hit;
       if (gate_release[RELEASE_DELAY-1]) begin
         slot_xh_held[head]  <= 1'b0;
         slot_gate_fin[head] <= 1'b1;
@@ -490,70 +541,80 @@ module bnp_opbuf
         slot_xh_held[tail] <= 1'b0;
         slot_claimed[tail] <= 1'b0;
         slot_m_held[tail] <= 1'b0;
-        slot_m_done[tail] <= 1'b0;
-        slot_gate_seen[tail] <= 1'b0;
-        slot_proj_seen[tail] <= 1'b0;
+        slot_m_done[tail] <= push_gate_idle;
+        slot_gate_seen[tail] <= push_gate_idle;
+        slot_proj_seen[tail] <= push_proj_idle;
         slot_gate_fin[tail] <= 1'b0;
         slot_proj_fin[tail] <= 1'b0;
       end
     end
   end
 
-  // Running step as the array sees it
-  assign rd.gate_ready = slot_valid[head] && slot_loaded[head] && !slot_drop[head] &&
-                         !slot_gate_seen[head];
-  assign rd.gate_tag = slot_tag[head];
-  assign rd.gate_half = slot_xh_half[head];
-  assign rd.proj_ready = slot_valid[head] && slot_m_done[head] && !slot_drop[head] &&
-                         !slot_proj_seen[head];
-  assign rd.proj_tag = slot_tag[head];
-  assign rd.proj_half = slot_m_half[head];
+  // Running step as each array sees it. A ready stays up until that engine's end pulse,
+  // or drops a cycle after a kill, because the array registers it.
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      gate_ready[e] = slot_valid[head] && slot_loaded[head] && !slot_drop[head] &&
+                      !slot_gate_seen[head][e];
+      proj_ready[e] = slot_valid[head] && slot_m_held[head] && (slot_m_done[head] == '1) &&
+                      !slot_drop[head] && !slot_proj_seen[head][e];
+    end
+  end
 
-  // Bank ports: a half is written by one source or read by the array, never both
+  // Bank writes: a half is written by one source or read by the arrays, never both. The
+  // m_t columns of a cycle fall into different banks, so a bank takes one of them.
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     for (genvar b = 0; b < LANES; b++) begin : g_bank
       assign land_hit[h][b] = land_write && (land_half == 1'(h)) &&
                               (land_col[LANE_W-1:0] == LANE_W'(b));
-      assign mt_hit[h][b] = mt_write && (mt_half == 1'(h)) && (mt_col[LANE_W-1:0] == LANE_W'(b));
-      assign read_hit[h][b] = rd.rd_valid && (rd.rd_half == 1'(h));
-      assign bank_we[h][b] = land_hit[h][b] || mt_hit[h][b];
-      assign bank_en[h][b] = bank_we[h][b] || read_hit[h][b];
+      for (genvar e = 0; e < ENGINES; e++) begin : g_mt
+        assign mt_hit[h][b][e] = mt_write[e] && (mt_half[e] == 1'(h)) &&
+                                 (mt_col[e][LANE_W-1:0] == LANE_W'(b));
+      end
+      assign bank_we[h][b] = land_hit[h][b] || (mt_hit[h][b] != '0);
 
       always_comb begin
-        if (land_hit[h][b]) begin
-          bank_addr[h][b]  = land_col[COL_W-1:LANE_W];
-          bank_wdata[h][b] = land_data;
-        end else if (mt_hit[h][b]) begin
-          bank_addr[h][b]  = mt_col[COL_W-1:LANE_W];
-          bank_wdata[h][b] = mt_data;
-        end else begin
-          bank_addr[h][b]  = rd.rd_offset[b];
-          bank_wdata[h][b] = land_data;
+        write_addr[h][b] = land_col[COL_W-1:LANE_W];
+        write_data[h][b] = land_data;
+        if (!land_hit[h][b]) begin
+          for (int e = ENGINES - 1; e >= 0; e--) begin
+            if (mt_hit[h][b][e]) begin
+              write_addr[h][b] = mt_col[e][COL_W-1:LANE_W];
+              write_data[h][b] = mt_data[e];
+            end
+          end
         end
       end
 
-      bnp_ram_1p #(
-          .WIDTH(BANK_W),
-          .DEPTH(BANK_DEPTH)
-      ) u_bank (
-          .clk(clk),
-          .en(bank_en[h][b]),
-          .we(bank_we[h][b]),
-          .addr(bank_addr[h][b]),
-          .wdata(bank_wdata[h][b]),
-          .rdata(bank_rdata[h][b])
-      );
+      // One copy per engine
+      for (genvar e = 0; e < ENGINES; e++) begin : g_copy
+        assign read_hit[h][e][b]  = rd_valid[e] && (rd_half[e] == 1'(h));
+        assign bank_en[h][e][b]   = bank_we[h][b] || read_hit[h][e][b];
+        assign bank_addr[h][e][b] = bank_we[h][b] ? write_addr[h][b] : rd_offset[e][b];
+
+        bnp_ram_1p #(
+            .WIDTH(BANK_W),
+            .DEPTH(BANK_DEPTH)
+        ) u_bank (
+            .clk(clk),
+            .en(bank_en[h][e][b]),
+            .we(bank_we[h][b]),
+            .addr(bank_addr[h][e][b]),
+            .wdata(write_data[h][b]),
+            .rdata(bank_rdata[h][e][b])
+        );
+      end
     end
   end
 
   // Output register after the RAM
   always_ff @(posedge clk) begin
-    read_half_q <= rd.rd_half;
-    for (int b = 0; b < LANES; b++) begin
-      read_data_q[b] <= bank_rdata[read_half_q][b];
+    for (int e = 0; e < ENGINES; e++) begin
+      read_half_q[e] <= rd_half[e];
+      for (int b = 0; b < LANES; b++) begin
+        read_data_q[e][b] <= bank_rdata[read_half_q[e]][e][b];
+      end
     end
   end
-
-  assign rd.rd_data = read_data_q;
 
 endmodule

@@ -1,10 +1,22 @@
-// Operand buffer unit test with memory, array, m_t writer and scheduler models
+// Operand buffer unit test with memory, two array models, two m_t writers and a scheduler model
 module tb_opbuf;
   import bnp_pkg::*;
 
   localparam int LATENCY = 2;
-  localparam int WATCHDOG = 4_000_000;
-  localparam int MAX_STEPS = 512;
+  localparam int WATCHDOG = 6_000_000;
+  localparam int MAX_STEPS = 1024;
+
+  // Kill points, each reached only by the step that is given it
+  typedef enum int {
+    KS_NONE,
+    KS_GATE_ONE_ENDED,
+    KS_MT_ONE_LAST,
+    KS_PROJ_READING,
+    KS_PROJ_ONE_ENDED,
+    KS_GATE_SINGLE,
+    KS_PROJ_SINGLE
+  } kill_state_e;
+  localparam int KILL_STATES = 7;
 
   typedef struct {
     int id;
@@ -13,10 +25,12 @@ module tb_opbuf;
     int in_width;
     int rec_width;
     int cells;
+    int proj;
     longint x_addr;
     longint h_addr;
     logic [STREAMS-1:0] zero_mask;
     int kill_at;
+    kill_state_e kill_state;
     longint sent;
     longint killed;
     longint first_err;
@@ -51,8 +65,8 @@ module tb_opbuf;
 
   bnp_step_if step ();
   bnp_dma_rd_if op_rd ();
-  bnp_opread_if rd ();
-  bnp_mwr_if mwr ();
+  bnp_opread_if rd[ENGINES] ();
+  bnp_mwr_if mwr[ENGINES] ();
 
   bnp_opbuf u_dut (
       .clk(clk),
@@ -75,16 +89,21 @@ module tb_opbuf;
   int kill_pct;
   bit plstm_only;
   bit big_steps;
+  int odd_pct;
+  int single_pct;
+  int skew_pct;
+  int state_kill_pct;
 
   // Scoreboard
   step_t steps[MAX_STEPS];
   int step_count;
   int done_count;
   int sched_queue[$];
-  int mac_queue[$];
+  int engine_queue[ENGINES][$];
   logic [3:0] tag_busy;
+  int tag_step[STEP_TAGS];
   mem_req_t mem_queue[$];
-  read_check_t read_checks[$];
+  read_check_t read_checks[ENGINES][$];
   logic [STREAMS-1:0][W8_W-1:0] mt_image[longint];
   int errors;
   int reads_checked;
@@ -93,6 +112,28 @@ module tb_opbuf;
   int aborted_steps;
   int failed_steps;
   int plstm_ok;
+
+  // Per step and engine: delays and the cycles of its ends
+  int read_delay[MAX_STEPS][ENGINES];
+  int proj_delay[MAX_STEPS][ENGINES];
+  int mt_delay[MAX_STEPS][ENGINES];
+  longint gate_seen_at[MAX_STEPS][ENGINES];
+  longint gate_end_at[MAX_STEPS][ENGINES];
+  longint proj_seen_at[MAX_STEPS][ENGINES];
+  longint proj_end_at[MAX_STEPS][ENGINES];
+  longint mt_last_at[MAX_STEPS][ENGINES];
+
+  // Coverage counts
+  int dual_reads;
+  int dual_mt_writes;
+  int late_gate_ends;
+  int late_mt_lasts;
+  int late_proj_ends;
+  int single_gate_ok;
+  int single_mt_ok;
+  int single_proj_ok;
+  int odd_ok;
+  int kill_hits[KILL_STATES];
 
   function automatic logic [W8_W-1:0] mem_byte(longint addr, int s);
     longint a;
@@ -117,6 +158,35 @@ module tb_opbuf;
       end
     end
     return -1;
+  endfunction
+
+  // Units of engine e, dealt as unit u to engine u mod ENGINES
+  function automatic int units_of(int count, int e);
+    return (count > e) ? (count - e + ENGINES - 1) / ENGINES : 0;
+  endfunction
+
+  function automatic int gate_units(int id);
+    return steps[id].cells;
+  endfunction
+
+  function automatic int proj_units(int id);
+    return (steps[id].ltype == LT_PLSTM) ? steps[id].proj : 0;
+  endfunction
+
+  function automatic bit is_plstm(int id);
+    return steps[id].ltype == LT_PLSTM;
+  endfunction
+
+  function automatic int ceil_entries(int cols);
+    return (cols + LANES - 1) / LANES;
+  endfunction
+
+  function automatic bit step_dead(int id);
+    return steps[id].killed >= 0 || steps[id].done >= 0 || steps[id].first_err >= 0;
+  endfunction
+
+  function automatic longint max_stamp(longint a, longint b);
+    return (a > b) ? a : b;
   endfunction
 
   task automatic fail(string msg);
@@ -209,27 +279,58 @@ module tb_opbuf;
 
   // Scheduler model: dispatch, kill, check done reports
   int sched_left;
-  int kill_queue [$];
+
+  function automatic int pick_width(int limit, bit odd);
+    if (odd) begin
+      return $urandom_range(1, (limit > 16) ? 16 * LANES : limit * LANES / 2);
+    end
+    return LANES * $urandom_range(1, (limit > 16) ? 16 : limit / 2);
+  endfunction
 
   task automatic make_step(output step_t st, input int id);
     int kind;
     int limit;
+    bit odd;
     st.id = id;
     kind = big_steps ? 0 : plstm_only ? 1 : $urandom_range(3);
     st.ltype = layer_type_e'(kind);
     limit = MAX_COLS / LANES;
+    odd = !big_steps && ($urandom_range(99) < odd_pct);
     if (big_steps) begin
       st.in_width = LANES * (limit / 2);
       st.rec_width = LANES * (limit / 2);
       st.cells = LANES * limit;
     end else begin
-      st.in_width = LANES * $urandom_range(1, (limit > 16) ? 16 : limit / 2);
-      st.rec_width = LANES * $urandom_range(1, (limit > 16) ? 16 : limit / 2);
-      st.cells = LANES * $urandom_range(1, (limit > 16) ? 16 : limit);
+      st.in_width = pick_width(limit, odd);
+      st.rec_width = pick_width(limit, odd);
+      st.cells = odd ? $urandom_range(1, (limit > 16) ? 16 * LANES : limit * LANES) :
+          LANES * $urandom_range(1, (limit > 16) ? 16 : limit);
+    end
+    st.kill_state = KS_NONE;
+    if ($urandom_range(99) < state_kill_pct) begin
+      st.kill_state = kill_state_e'($urandom_range(KILL_STATES - 1, 1));
+    end
+    if (st.kill_state == KS_GATE_SINGLE) begin
+      st.cells = 1;
+    end else if (st.kill_state == KS_PROJ_SINGLE) begin
+      st.rec_width = 1;
+    end else if (!big_steps && $urandom_range(99) < single_pct) begin
+      int pick;
+      pick = $urandom_range(2);
+      case (pick)
+        0: st.cells = 1;
+        1: st.rec_width = 1;
+        default: begin
+          st.cells = 1;
+          st.rec_width = 1;
+        end
+      endcase
     end
     if (st.ltype == LT_FC) begin
       st.rec_width = 0;
     end
+    // A projected layer's recurrent input is its projection
+    st.proj = (st.ltype == LT_PLSTM) ? st.rec_width : 0;
     st.x_addr = (longint'($urandom_range(1 << 20)) << 12) | 64'h10_0000_0000;
     st.h_addr = (longint'($urandom_range(1 << 20)) << 12) | 64'h20_0000_0000;
     st.zero_mask = '0;
@@ -249,7 +350,49 @@ module tb_opbuf;
     st.beats_requested = 0;
     st.first_req = -1;
     st.ready_at = -1;
+
+    // One engine may lag far behind the other in a phase
+    for (int e = 0; e < ENGINES; e++) begin
+      read_delay[id][e] = 0;
+      proj_delay[id][e] = 0;
+      mt_delay[id][e] = $urandom_range(4);
+      gate_seen_at[id][e] = -1;
+      gate_end_at[id][e] = -1;
+      proj_seen_at[id][e] = -1;
+      proj_end_at[id][e] = -1;
+      mt_last_at[id][e] = -1;
+    end
+    if ($urandom_range(99) < skew_pct) begin
+      int slow;
+      slow = $urandom_range(ENGINES - 1);
+      read_delay[id][slow] = $urandom_range(2000, 200);
+      mt_delay[id][slow] = $urandom_range(600, 100);
+      proj_delay[id][$urandom_range(ENGINES-1)] = $urandom_range(2000, 200);
+    end
   endtask
+
+  // The step reached its kill point
+  function automatic bit at_kill_state(int id);
+    bit gate_one;
+    bit mt_one;
+    bit proj_one;
+    bit proj_none;
+    gate_one = (gate_end_at[id][0] >= 0) != (gate_end_at[id][1] >= 0);
+    mt_one = (mt_last_at[id][0] >= 0) != (mt_last_at[id][1] >= 0);
+    proj_one = (proj_end_at[id][0] >= 0) != (proj_end_at[id][1] >= 0);
+    proj_none = (proj_end_at[id][0] < 0) && (proj_end_at[id][1] < 0);
+    case (steps[id].kill_state)
+      KS_GATE_ONE_ENDED: return (gate_units(id) > 1) && gate_one;
+      KS_MT_ONE_LAST: return is_plstm(id) && (gate_units(id) > 1) && mt_one;
+      KS_PROJ_READING: return (proj_seen_at[id][0] >= 0 || proj_seen_at[id][1] >= 0) && proj_none;
+      KS_PROJ_ONE_ENDED: return (proj_units(id) > 1) && proj_one;
+      KS_GATE_SINGLE:
+      return (gate_units(id) == 1) && (gate_seen_at[id][0] >= 0) && (gate_end_at[id][0] < 0);
+      KS_PROJ_SINGLE:
+      return (proj_units(id) == 1) && (proj_seen_at[id][0] >= 0) && (proj_end_at[id][0] < 0);
+      default: return 0;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     step.cmd_valid  <= 1'b0;
@@ -286,6 +429,7 @@ module tb_opbuf;
             fail($sformatf("step %0d done status %0d, expected %0d", id, step.done_status, want));
           end
           if (want == ST_OK) begin
+            longint last_end;
             ok_steps++;
             if (steps[id].beats_requested != steps[id].in_width + steps[id].rec_width) begin
               fail($sformatf("step %0d requested %0d beats", id, steps[id].beats_requested));
@@ -293,8 +437,40 @@ module tb_opbuf;
             if (steps[id].gate_half < 0) begin
               fail("step reported done without a gate phase");
             end
-            if (steps[id].ltype == LT_PLSTM) begin
+            // Done only after every engine with units has ended each phase
+            last_end = -1;
+            for (int e = 0; e < ENGINES; e++) begin
+              if (units_of(gate_units(id), e) > 0) begin
+                if (gate_end_at[id][e] < 0) begin
+                  fail($sformatf("step %0d done before engine %0d ended its gate phase", id, e));
+                end
+                last_end = max_stamp(last_end, gate_end_at[id][e]);
+              end
+              if (units_of(proj_units(id), e) > 0) begin
+                if (proj_end_at[id][e] < 0) begin
+                  fail($sformatf("step %0d done before engine %0d ended its projection", id, e));
+                end
+                last_end = max_stamp(last_end, proj_end_at[id][e]);
+              end
+            end
+            if (cycle <= last_end + LATENCY) begin
+              fail($sformatf("step %0d done %0d cycles after its last end", id, cycle - last_end));
+            end
+            if (is_plstm(id)) begin
               plstm_ok++;
+            end
+            if (gate_units(id) == 1) begin
+              single_gate_ok++;
+              if (is_plstm(id)) begin
+                single_mt_ok++;
+              end
+            end
+            if (proj_units(id) == 1) begin
+              single_proj_ok++;
+            end
+            if ((steps[id].in_width % LANES) != 0 || (steps[id].rec_width % LANES) != 0 ||
+                (steps[id].cells % LANES) != 0) begin
+              odd_ok++;
             end
           end else if (want == ST_ABORTED) begin
             aborted_steps++;
@@ -306,10 +482,17 @@ module tb_opbuf;
         end
       end
 
-      // Kills
+      // Kills, at a random time or at the step's kill point
       for (int i = 0; i < sched_queue.size(); i++) begin
         int id;
         id = sched_queue[i];
+        if (steps[id].killed < 0 && steps[id].first_err < 0 && at_kill_state(id)) begin
+          step.kill_valid <= 1'b1;
+          step.kill_tag   <= steps[id].tag;
+          steps[id].killed = cycle;
+          kill_hits[steps[id].kill_state]++;
+          break;
+        end
         if (steps[id].kill_at >= 0 && steps[id].killed < 0 &&
             cycle >= steps[id].sent + steps[id].kill_at) begin
           step.kill_valid <= 1'b1;
@@ -335,6 +518,7 @@ module tb_opbuf;
           st.sent = cycle + 1;
           steps[step_count] = st;
           tag_busy[tag] = 1'b1;
+          tag_step[tag] = step_count;
           step.cmd_valid <= 1'b1;
           step.cmd <= '0;
           step.cmd.tag <= st.tag;
@@ -344,13 +528,15 @@ module tb_opbuf;
           step.cmd.in_width <= DIM_W'(st.in_width);
           step.cmd.rec_width <= DIM_W'(st.rec_width);
           step.cmd.cells <= DIM_W'(st.cells);
-          step.cmd.proj <= DIM_W'((st.ltype == LT_PLSTM) ? st.rec_width : 0);
+          step.cmd.proj <= DIM_W'(st.proj);
           step.cmd.x_addr <= AXI_ADDR_W'(st.x_addr);
           step.cmd.h_addr <= AXI_ADDR_W'(st.h_addr);
           step.cmd.zero_mask <= st.zero_mask;
           step.cmd.active_mask <= '1;
           sched_queue.push_back(step_count);
-          mac_queue.push_back(step_count);
+          for (int e = 0; e < ENGINES; e++) begin
+            engine_queue[e].push_back(step_count);
+          end
           step_count++;
           sched_left--;
         end
@@ -358,7 +544,7 @@ module tb_opbuf;
     end
   end
 
-  // Array model: sweep every column of the running step, then random reads
+  // Array models, one per engine: sweep every column of the running step, then random reads
   typedef enum int {
     M_IDLE,
     M_GATE_WAIT,
@@ -367,182 +553,328 @@ module tb_opbuf;
     M_PROJ_READ
   } mac_state_e;
 
-  mac_state_e mac_state;
-  int mac_id;
-  int mac_reads;
-  int mac_done_reads;
-  int mac_entries;
-  int mac_rot[LANES];
-  int mt_next;
-  bit mt_run;
+  mac_state_e mac_state[ENGINES];
+  int mac_id[ENGINES];
+  int mac_reads[ENGINES];
+  int mac_done_reads[ENGINES];
+  int mac_entries[ENGINES];
+  int mac_cols[ENGINES];
+  longint mac_start[ENGINES];
+  int mac_rot[ENGINES][LANES];
+  bit mt_go[ENGINES];
 
-  function automatic bit step_dead(int id);
-    return steps[id].killed >= 0 || steps[id].done >= 0 || steps[id].first_err >= 0;
-  endfunction
-
-  task automatic start_sweep(int entries);
-    mac_entries = entries;
-    mac_done_reads = 0;
-    mac_reads = entries + $urandom_range(8);
+  task automatic start_sweep(int e, int cols, int delay);
+    mac_cols[e] = cols;
+    mac_entries[e] = ceil_entries(cols);
+    mac_done_reads[e] = 0;
+    mac_reads[e] = mac_entries[e] + $urandom_range(8);
+    mac_start[e] = cycle + delay;
     for (int j = 0; j < LANES; j++) begin
-      mac_rot[j] = $urandom_range(entries - 1);
+      mac_rot[e][j] = $urandom_range(mac_entries[e] - 1);
     end
   endtask
 
-  task automatic issue_read(bit proj, bit last);
+  function automatic read_check_t next_read(int e, bit proj);
     read_check_t rc;
-    rc.step_id = mac_id;
+    rc.step_id = mac_id[e];
     rc.age = 0;
     rc.proj = proj;
-    rc.half = proj ? rd.proj_half : rd.gate_half;
+    rc.half = proj ? 1'(steps[mac_id[e]].proj_half) : 1'(steps[mac_id[e]].gate_half);
     for (int j = 0; j < LANES; j++) begin
-      if (mac_done_reads < mac_entries) begin
-        rc.offset[j] = OFFSET_W'((mac_done_reads + mac_rot[j]) % mac_entries);
+      if (mac_done_reads[e] < mac_entries[e]) begin
+        rc.offset[j] = OFFSET_W'((mac_done_reads[e] + mac_rot[e][j]) % mac_entries[e]);
       end else begin
-        rc.offset[j] = OFFSET_W'($urandom_range(mac_entries - 1));
+        rc.offset[j] = OFFSET_W'($urandom_range(mac_entries[e] - 1));
       end
     end
-    rd.rd_valid  <= 1'b1;
-    rd.rd_half   <= rc.half;
-    rd.rd_offset <= rc.offset;
-    read_checks.push_back(rc);
-    mac_done_reads++;
-    if (last) begin
-      if (proj) begin
-        rd.proj_end <= 1'b1;
-      end else begin
-        rd.gate_end <= 1'b1;
+    return rc;
+  endfunction
+
+  // Columns past the phase's width hold older data and are not checked
+  task automatic check_read(int e, read_check_t rc, logic [LANES-1:0][STREAMS-1:0][W8_W-1:0] data);
+    int limit;
+    limit = rc.proj ? steps[rc.step_id].cells :
+        steps[rc.step_id].in_width + steps[rc.step_id].rec_width;
+    for (int j = 0; j < LANES; j++) begin
+      int col;
+      col = int'(rc.offset[j]) * LANES + j;
+      if (col < limit) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          logic [W8_W-1:0] want;
+          logic [W8_W-1:0] got;
+          want = rc.proj ? mt_image[longint'(rc.step_id)*MAX_COLS+col][s] :
+              operand_byte(rc.step_id, col, s);
+          got = data[j][s];
+          if (got != want) begin
+            fail($sformatf(
+                 "engine %0d step %0d %s col %0d stream %0d: got %h want %h",
+                 e,
+                 rc.step_id,
+                 rc.proj ? "m_t" : "xh",
+                 col,
+                 s,
+                 got,
+                 want
+                 ));
+          end
+          bytes_checked++;
+        end
       end
-      rd.end_tag <= steps[mac_id].tag;
     end
+    reads_checked++;
   endtask
 
-  always @(posedge clk) begin
-    rd.rd_valid <= 1'b0;
-    rd.gate_end <= 1'b0;
-    rd.proj_end <= 1'b0;
-    if (!rst_n) begin
-      mac_state <= M_IDLE;
-      mac_queue.delete();
-      read_checks.delete();
-      mt_run = 0;
-    end else begin
-      // Check read data OPREAD_LATENCY cycles after the read
-      foreach (read_checks[i]) begin
-        read_checks[i].age++;
-      end
-      while (read_checks.size() != 0 && read_checks[0].age == LATENCY + 1) begin
-        read_check_t rc;
-        rc = read_checks.pop_front();
-        for (int j = 0; j < LANES; j++) begin
-          int col;
-          col = int'(rc.offset[j]) * LANES + j;
-          for (int s = 0; s < STREAMS; s++) begin
-            logic [W8_W-1:0] want;
-            want = rc.proj ? mt_image[longint'(rc.step_id)*MAX_COLS+col][s] :
-                operand_byte(rc.step_id, col, s);
-            if (rd.rd_data[j][s] != want) begin
-              fail($sformatf(
-                   "step %0d %s col %0d stream %0d: got %h want %h",
-                   rc.step_id,
-                   rc.proj ? "m_t" : "xh",
-                   col,
-                   s,
-                   rd.rd_data[j][s],
-                   want
-                   ));
-            end
-            bytes_checked++;
-          end
-        end
-        reads_checked++;
-      end
+  // Next phase of engine e after its gate phase
+  function automatic mac_state_e after_gate(int id);
+    return is_plstm(id) ? M_PROJ_WAIT : M_IDLE;
+  endfunction
 
-      case (mac_state)
-        M_IDLE: begin
-          if (mac_queue.size() != 0) begin
-            mac_id = mac_queue.pop_front();
-            mac_state <= M_GATE_WAIT;
-          end
+  for (genvar e = 0; e < ENGINES; e++) begin : g_array
+    always @(posedge clk) begin
+      rd[e].rd_valid <= 1'b0;
+      rd[e].gate_end <= 1'b0;
+      rd[e].proj_end <= 1'b0;
+      if (!rst_n) begin
+        mac_state[e] = M_IDLE;
+        engine_queue[e].delete();
+        read_checks[e].delete();
+        mt_go[e] = 0;
+      end else begin
+        int id;
+
+        // Check read data OPREAD_LATENCY cycles after the read
+        foreach (read_checks[e][i]) begin
+          read_checks[e][i].age++;
         end
-        M_GATE_WAIT: begin
-          if (step_dead(mac_id)) begin
-            mac_state <= M_IDLE;
-          end else if (rd.gate_ready && rd.gate_tag == steps[mac_id].tag) begin
-            steps[mac_id].gate_half = int'(rd.gate_half);
-            steps[mac_id].ready_at  = cycle;
-            start_sweep((steps[mac_id].in_width + steps[mac_id].rec_width) / LANES);
-            if (steps[mac_id].ltype == LT_PLSTM) begin
-              mt_run  = 1;
-              mt_next = 0;
-            end
-            mac_state <= M_GATE_READ;
-          end
+        while (read_checks[e].size() != 0 && read_checks[e][0].age == LATENCY + 1) begin
+          check_read(e, read_checks[e].pop_front(), rd[e].rd_data);
         end
-        M_GATE_READ: begin
-          if (step_dead(mac_id)) begin
-            mac_state <= M_IDLE;
-            mt_run = 0;
-          end else if ($urandom_range(3) != 0) begin
-            issue_read(0, mac_done_reads == mac_reads - 1);
-            if (mac_done_reads == mac_reads) begin
-              mac_state <= (steps[mac_id].ltype == LT_PLSTM) ? M_PROJ_WAIT : M_IDLE;
+
+        id = mac_id[e];
+        case (mac_state[e])
+          M_IDLE: begin
+            if (engine_queue[e].size() != 0) begin
+              mac_id[e] = engine_queue[e].pop_front();
+              mac_state[e] = M_GATE_WAIT;
             end
           end
-        end
-        M_PROJ_WAIT: begin
-          if (step_dead(mac_id)) begin
-            mac_state <= M_IDLE;
-            mt_run = 0;
-          end else if (rd.proj_ready && rd.proj_tag == steps[mac_id].tag) begin
-            steps[mac_id].proj_half = int'(rd.proj_half);
-            if (steps[mac_id].proj_half == steps[mac_id].gate_half) begin
-              fail("m_t half equals the gate half");
-            end
-            if (mt_run) begin
-              fail("proj_ready before the last m_t");
-            end
-            start_sweep(steps[mac_id].cells / LANES);
-            mac_state <= M_PROJ_READ;
-          end
-        end
-        M_PROJ_READ: begin
-          if (step_dead(mac_id)) begin
-            mac_state <= M_IDLE;
-          end else if ($urandom_range(3) != 0) begin
-            issue_read(1, mac_done_reads == mac_reads - 1);
-            if (mac_done_reads == mac_reads) begin
-              mac_state <= M_IDLE;
+          M_GATE_WAIT: begin
+            if (step_dead(id)) begin
+              mac_state[e] = M_IDLE;
+            end else if (units_of(gate_units(id), e) == 0) begin
+              // No cell of this engine: no reads, no end, no m_t
+              mac_state[e] = after_gate(id);
+            end else if (rd[e].gate_ready && rd[e].gate_tag == steps[id].tag) begin
+              if (steps[id].gate_half < 0) begin
+                steps[id].gate_half = int'(rd[e].gate_half);
+                steps[id].ready_at  = cycle;
+              end else if (steps[id].gate_half != int'(rd[e].gate_half)) begin
+                fail($sformatf("engines see step %0d in different gate halves", id));
+              end
+              gate_seen_at[id][e] = cycle;
+              start_sweep(e, steps[id].in_width + steps[id].rec_width, read_delay[id][e]);
+              mt_go[e] = is_plstm(id);
+              mac_state[e] = M_GATE_READ;
             end
           end
-        end
-        default: mac_state <= M_IDLE;
-      endcase
+          M_GATE_READ: begin
+            if (step_dead(id)) begin
+              mac_state[e] = M_IDLE;
+            end else if (cycle >= mac_start[e] && $urandom_range(3) != 0) begin
+              read_check_t rc;
+              rc = next_read(e, 0);
+              rd[e].rd_valid  <= 1'b1;
+              rd[e].rd_half   <= rc.half;
+              rd[e].rd_offset <= rc.offset;
+              read_checks[e].push_back(rc);
+              mac_done_reads[e]++;
+              if (mac_done_reads[e] == mac_reads[e]) begin
+                rd[e].gate_end <= 1'b1;
+                rd[e].end_tag  <= steps[id].tag;
+                gate_end_at[id][e] = cycle;
+                mac_state[e] = after_gate(id);
+              end
+            end
+          end
+          M_PROJ_WAIT: begin
+            if (step_dead(id)) begin
+              mac_state[e] = M_IDLE;
+            end else if (units_of(proj_units(id), e) == 0) begin
+              mac_state[e] = M_IDLE;
+            end else if (rd[e].proj_ready && rd[e].proj_tag == steps[id].tag) begin
+              if (steps[id].proj_half < 0) begin
+                steps[id].proj_half = int'(rd[e].proj_half);
+              end else if (steps[id].proj_half != int'(rd[e].proj_half)) begin
+                fail($sformatf("engines see step %0d in different m_t halves", id));
+              end
+              if (steps[id].proj_half == steps[id].gate_half) begin
+                fail("m_t half equals the gate half");
+              end
+              proj_seen_at[id][e] = cycle;
+              start_sweep(e, steps[id].cells, proj_delay[id][e]);
+              mac_state[e] = M_PROJ_READ;
+            end
+          end
+          M_PROJ_READ: begin
+            if (step_dead(id)) begin
+              mac_state[e] = M_IDLE;
+            end else if (cycle >= mac_start[e] && $urandom_range(3) != 0) begin
+              read_check_t rc;
+              rc = next_read(e, 1);
+              rd[e].rd_valid  <= 1'b1;
+              rd[e].rd_half   <= rc.half;
+              rd[e].rd_offset <= rc.offset;
+              read_checks[e].push_back(rc);
+              mac_done_reads[e]++;
+              if (mac_done_reads[e] == mac_reads[e]) begin
+                rd[e].proj_end <= 1'b1;
+                rd[e].end_tag  <= steps[id].tag;
+                proj_end_at[id][e] = cycle;
+                mac_state[e] = M_IDLE;
+              end
+            end
+          end
+          default: mac_state[e] = M_IDLE;
+        endcase
+      end
     end
   end
 
-  // m_t writer: whole columns in cell order, no back-pressure
-  always @(posedge clk) begin
-    mwr.valid <= 1'b0;
-    mwr.last  <= 1'b0;
-    if (rst_n && mt_run && $urandom_range(2) == 0) begin
-      if (step_dead(mac_id)) begin
-        mt_run = 0;
+  // m_t writers: engine e writes the columns of its own cells (c mod ENGINES = e) in cell
+  // order, with no back-pressure, starting when its array starts the gate phase
+  bit mt_run[ENGINES];
+  int mt_id[ENGINES];
+  int mt_next[ENGINES];
+  longint mt_start[ENGINES];
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_writer
+    always @(posedge clk) begin
+      mwr[e].valid <= 1'b0;
+      mwr[e].last  <= 1'b0;
+      if (!rst_n) begin
+        mt_run[e] = 0;
       end else begin
-        logic [STREAMS-1:0][W8_W-1:0] data;
-        for (int s = 0; s < STREAMS; s++) begin
-          data[s] = W8_W'($urandom());
+        if (mt_go[e]) begin
+          mt_go[e] = 0;
+          mt_run[e] = 1;
+          mt_id[e] = mac_id[e];
+          mt_next[e] = e;
+          mt_start[e] = mac_start[e] + longint'(mt_delay[mac_id[e]][e]);
         end
-        mt_image[longint'(mac_id)*MAX_COLS+mt_next] = data;
-        mwr.valid <= 1'b1;
-        mwr.tag   <= steps[mac_id].tag;
-        mwr.col   <= COL_W'(mt_next);
-        mwr.data  <= data;
-        mwr.last  <= (mt_next == steps[mac_id].cells - 1);
-        mt_next++;
-        if (mt_next == steps[mac_id].cells) begin
-          mt_run = 0;
+        if (mt_run[e] && step_dead(mt_id[e])) begin
+          mt_run[e] = 0;
+        end else if (mt_run[e] && cycle >= mt_start[e] && $urandom_range(2) == 0) begin
+          logic [STREAMS-1:0][W8_W-1:0] data;
+          int id;
+          bit last;
+          id = mt_id[e];
+          for (int s = 0; s < STREAMS; s++) begin
+            data[s] = W8_W'($urandom());
+          end
+          last = mt_next[e] + ENGINES >= steps[id].cells;
+          mt_image[longint'(id)*MAX_COLS+mt_next[e]] = data;
+          mwr[e].valid <= 1'b1;
+          mwr[e].tag   <= steps[id].tag;
+          mwr[e].col   <= COL_W'(mt_next[e]);
+          mwr[e].data  <= data;
+          mwr[e].last  <= last;
+          mt_next[e] += ENGINES;
+          if (last) begin
+            mt_last_at[id][e] = cycle;
+            mt_run[e] = 0;
+          end
         end
+      end
+    end
+  end
+
+  // Monitors of the array ports: a ready is held until the engine's end pulse and drops
+  // only after it or a cycle after a kill, it never shows a phase the engine has no unit
+  // in, and proj_ready waits for the last m_t of every engine
+  bit gate_ready_q[ENGINES];
+  bit proj_ready_q[ENGINES];
+  logic [TAG_W-1:0] gate_tag_q[ENGINES];
+  logic [TAG_W-1:0] proj_tag_q[ENGINES];
+  bit gate_end_q[ENGINES];
+  bit proj_end_q[ENGINES];
+  logic [TAG_W-1:0] end_tag_q[ENGINES];
+  bit kill_q;
+  logic [TAG_W-1:0] kill_tag_q;
+
+  always @(posedge clk) begin
+    kill_q <= rst_n && step.kill_valid;
+    kill_tag_q <= step.kill_tag;
+    if (rst_n && mwr[0].valid && mwr[1].valid) begin
+      dual_mt_writes++;
+    end
+    if (rst_n && rd[0].rd_valid && rd[1].rd_valid && (rd[0].rd_half == rd[1].rd_half) &&
+        (rd[0].rd_offset != rd[1].rd_offset)) begin
+      dual_reads++;
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_monitor
+    always @(posedge clk) begin
+      gate_ready_q[e] <= rst_n && rd[e].gate_ready;
+      proj_ready_q[e] <= rst_n && rd[e].proj_ready;
+      gate_tag_q[e] <= rd[e].gate_tag;
+      proj_tag_q[e] <= rd[e].proj_tag;
+      gate_end_q[e] <= rst_n && rd[e].gate_end;
+      proj_end_q[e] <= rst_n && rd[e].proj_end;
+      end_tag_q[e] <= rd[e].end_tag;
+      if (rst_n && tag_busy[rd[e].gate_tag] && rd[e].gate_ready) begin
+        int id;
+        id = tag_step[rd[e].gate_tag];
+        if (units_of(gate_units(id), e) == 0) begin
+          fail($sformatf("engine %0d sees gate_ready of step %0d with no cell for it", e, id));
+        end
+      end
+      if (rst_n && tag_busy[rd[e].proj_tag] && rd[e].proj_ready) begin
+        int id;
+        id = tag_step[rd[e].proj_tag];
+        if (units_of(proj_units(id), e) == 0) begin
+          fail($sformatf("engine %0d sees proj_ready of step %0d with no row for it", e, id));
+        end
+        for (int w = 0; w < ENGINES; w++) begin
+          bit written;
+          written = (mt_last_at[id][w] >= 0) && (mt_last_at[id][w] < cycle);
+          if ((units_of(gate_units(id), w) > 0) && !written) begin
+            fail($sformatf("proj_ready of step %0d before the last m_t of engine %0d", id, w));
+          end
+        end
+      end
+      if (rst_n && gate_ready_q[e] && !(rd[e].gate_ready && rd[e].gate_tag == gate_tag_q[e]) &&
+          !(gate_end_q[e] && end_tag_q[e] == gate_tag_q[e]) &&
+          !(kill_q && kill_tag_q == gate_tag_q[e])) begin
+        fail($sformatf("engine %0d gate_ready of tag %0d dropped early", e, gate_tag_q[e]));
+      end
+      if (rst_n && proj_ready_q[e] && !(rd[e].proj_ready && rd[e].proj_tag == proj_tag_q[e]) &&
+          !(proj_end_q[e] && end_tag_q[e] == proj_tag_q[e]) &&
+          !(kill_q && kill_tag_q == proj_tag_q[e])) begin
+        fail($sformatf("engine %0d proj_ready of tag %0d dropped early", e, proj_tag_q[e]));
+      end
+    end
+  end
+
+  // Ends of one engine well before the other's
+  always @(posedge clk) begin
+    if (rst_n && step.done_valid && sched_queue.size() != 0) begin
+      int id;
+      id = sched_queue[0];
+      if (gate_end_at[id][0] >= 0 && gate_end_at[id][1] >= 0 &&
+          (gate_end_at[id][0] - gate_end_at[id][1] > 100 ||
+           gate_end_at[id][1] - gate_end_at[id][0] > 100)) begin
+        late_gate_ends++;
+      end
+      if (mt_last_at[id][0] >= 0 && mt_last_at[id][1] >= 0 &&
+          (mt_last_at[id][0] - mt_last_at[id][1] > 100 ||
+           mt_last_at[id][1] - mt_last_at[id][0] > 100)) begin
+        late_mt_lasts++;
+      end
+      if (proj_end_at[id][0] >= 0 && proj_end_at[id][1] >= 0 &&
+          (proj_end_at[id][0] - proj_end_at[id][1] > 100 ||
+           proj_end_at[id][1] - proj_end_at[id][0] > 100)) begin
+        late_proj_ends++;
       end
     end
   end
@@ -568,6 +900,13 @@ module tb_opbuf;
     kill_pct  = kill;
   endtask
 
+  task automatic set_shapes(int odd, int single, int skew, int state_kill);
+    odd_pct = odd;
+    single_pct = single;
+    skew_pct = skew;
+    state_kill_pct = state_kill;
+  endtask
+
   longint load_cycles;
   int overlapped;
 
@@ -578,15 +917,20 @@ module tb_opbuf;
     void'($urandom(seed));
     step.cmd_valid = 1'b0;
     step.kill_valid = 1'b0;
-    rd.rd_valid = 1'b0;
-    rd.gate_end = 1'b0;
-    rd.proj_end = 1'b0;
-    mwr.valid = 1'b0;
+    rd[0].rd_valid = 1'b0;
+    rd[0].gate_end = 1'b0;
+    rd[0].proj_end = 1'b0;
+    rd[1].rd_valid = 1'b0;
+    rd[1].gate_end = 1'b0;
+    rd[1].proj_end = 1'b0;
+    mwr[0].valid = 1'b0;
+    mwr[1].valid = 1'b0;
     op_rd.beat_valid = 1'b0;
     plstm_only = 0;
     big_steps = 0;
     overlapped = 0;
     set_knobs(70, 70, 4, 60, 0, 0);
+    set_shapes(0, 0, 0, 0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -638,7 +982,34 @@ module tb_opbuf;
     plstm_only = 0;
     run_steps(30);
 
-    if (ok_steps < 80 || aborted_steps == 0 || failed_steps == 0 || plstm_ok < 12 ||
+    // Widths and cell counts that are not multiples of LANES
+    set_shapes(100, 0, 0, 0);
+    run_steps(40);
+
+    // One engine far behind the other in each phase, mostly projected steps
+    set_shapes(30, 0, 100, 0);
+    plstm_only = 1;
+    run_steps(16);
+    plstm_only = 0;
+    run_steps(8);
+
+    // Phases with a single unit, where engine 1 has none
+    set_shapes(30, 100, 30, 0);
+    run_steps(30);
+    plstm_only = 1;
+    run_steps(20);
+    plstm_only = 0;
+
+    // Kills at each of these points
+    set_knobs(70, 70, 4, 100, 0, 0);
+    set_shapes(30, 30, 70, 100);
+    plstm_only = 1;
+    run_steps(60);
+    plstm_only = 0;
+    run_steps(30);
+    set_shapes(0, 0, 0, 0);
+
+    if (ok_steps < 160 || aborted_steps == 0 || failed_steps == 0 || plstm_ok < 40 ||
         reads_checked < 1000) begin
       fail($sformatf(
            "too little coverage: ok %0d aborted %0d failed %0d plstm %0d reads %0d",
@@ -649,8 +1020,38 @@ module tb_opbuf;
            reads_checked
            ));
     end
+    if (dual_reads < 1000 || dual_mt_writes < 100 || late_gate_ends < 5 || late_mt_lasts < 5 ||
+        late_proj_ends < 5 || single_gate_ok < 5 || single_mt_ok < 3 || single_proj_ok < 3 ||
+        odd_ok < 20) begin
+      fail($sformatf(
+           {
+             "too little two-engine coverage: dual reads %0d, dual m_t %0d, ",
+             "late ends %0d %0d %0d, single units %0d %0d %0d, odd shapes %0d"
+           },
+           dual_reads,
+           dual_mt_writes,
+           late_gate_ends,
+           late_mt_lasts,
+           late_proj_ends,
+           single_gate_ok,
+           single_mt_ok,
+           single_proj_ok,
+           odd_ok
+           ));
+    end
+    for (int k = 1; k < KILL_STATES; k++) begin
+      if (kill_hits[k] == 0) begin
+        fail($sformatf("no kill at point %s", kill_state_e'(k)));
+      end
+    end
     $display("steps ok %0d (projected %0d), aborted %0d, failed %0d; reads %0d, bytes %0d",
              ok_steps, plstm_ok, aborted_steps, failed_steps, reads_checked, bytes_checked);
+    $display("same-cycle reads of one half %0d, m_t pairs %0d; late ends gate %0d m_t %0d proj %0d",
+             dual_reads, dual_mt_writes, late_gate_ends, late_mt_lasts, late_proj_ends);
+    $display("single-unit steps gate %0d m_t %0d proj %0d; odd shapes %0d", single_gate_ok,
+             single_mt_ok, single_proj_ok, odd_ok);
+    $display("kills at points: %0d %0d %0d %0d %0d %0d", kill_hits[1], kill_hits[2], kill_hits[3],
+             kill_hits[4], kill_hits[5], kill_hits[6]);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
