@@ -1,5 +1,6 @@
 // State manager. It keeps the two-step command queue, prefetches the cell records of
-// recurrent steps for the cell update, and writes h state, outputs and cell records back.
+// recurrent steps and deals them to the cell updates of both engines, and writes h state,
+// outputs and cell records back with the columns taken in the order the units were dealt.
 // A step is reported once every write of it has its response and no read of it is left.
 module bnp_state
   import bnp_pkg::*;
@@ -9,8 +10,8 @@ module bnp_state
     bnp_step_if.unit step,
     bnp_dma_rd_if.client st_rd,
     bnp_dma_wr_if.client st_wr,
-    bnp_cstate_if.source cstate,
-    bnp_col_if.sink col
+    bnp_cstate_if.source cstate[ENGINES],
+    bnp_col_if.sink col[ENGINES]
 );
 
   localparam int QUEUE = 2;
@@ -20,6 +21,8 @@ module bnp_state
     logic [TENANT_W-1:0] tenant;
     logic [SLOT_W-1:0] job_slot;
     logic [DIM_W-1:0] cells;
+    logic [DIM_W-1:0] gate_units;
+    logic [DIM_W-1:0] proj_units;
     logic [AXI_ADDR_W-1:0] h_addr;
     logic [AXI_ADDR_W-1:0] out_addr;
     logic [AXI_ADDR_W-1:0] c_addr;
@@ -35,6 +38,8 @@ module bnp_state
   logic [QUEUE-1:0][TENANT_W-1:0] slot_tenant;
   logic [QUEUE-1:0][SLOT_W-1:0] slot_job_slot;
   logic [QUEUE-1:0][DIM_W-1:0] slot_cells;
+  logic [QUEUE-1:0][DIM_W-1:0] slot_gate_units;
+  logic [QUEUE-1:0][DIM_W-1:0] slot_proj_units;
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_h_addr;
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_out_addr;
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_c_addr;
@@ -54,7 +59,7 @@ module bnp_state
   logic write_err_valid;
   logic write_err_slot;
   dma_err_e write_err;
-  logic [QUEUE-1:0] slot_served;
+  logic [QUEUE-1:0] slot_dealt;
   logic [QUEUE-1:0] slot_read_idle;
   logic [QUEUE-1:0] slot_last_seen;
   logic [QUEUE-1:0] slot_write_idle;
@@ -68,6 +73,8 @@ module bnp_state
     assign slot_tenant[s] = slot_cmd[s].tenant;
     assign slot_job_slot[s] = slot_cmd[s].job_slot;
     assign slot_cells[s] = slot_cmd[s].cells;
+    assign slot_gate_units[s] = slot_cmd[s].gate_units;
+    assign slot_proj_units[s] = slot_cmd[s].proj_units;
     assign slot_h_addr[s] = slot_cmd[s].h_addr;
     assign slot_out_addr[s] = slot_cmd[s].out_addr;
     assign slot_c_addr[s] = slot_cmd[s].c_addr;
@@ -81,6 +88,8 @@ module bnp_state
         tenant: step.cmd.tenant,
         job_slot: step.cmd.slot,
         cells: (step.cmd.ltype == LT_FC) ? '0 : step.cmd.cells,
+        gate_units: phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_GATE),
+        proj_units: phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_PROJ),
         h_addr: step.cmd.h_addr,
         out_addr: step.cmd.out_addr,
         c_addr: step.cmd.c_addr,
@@ -94,7 +103,7 @@ module bnp_state
   always_comb begin
     for (int s = 0; s < QUEUE; s++) begin
       slot_finish[s] = (head == 1'(s)) && slot_last_seen[s] && slot_write_idle[s] &&
-          slot_read_idle[s] && (slot_served[s] || (slot_cells[s] == '0));
+          slot_read_idle[s] && (slot_dealt[s] || (slot_cells[s] == '0));
       slot_idle[s] = slot_write_idle[s] && slot_read_idle[s];
       slot_error[s] = (read_err_valid && (read_err_slot == 1'(s))) ||
           (write_err_valid && (write_err_slot == 1'(s)));
@@ -148,7 +157,7 @@ module bnp_state
       .read_err_valid(read_err_valid),
       .read_err_slot(read_err_slot),
       .read_err(read_err),
-      .slot_served(slot_served),
+      .slot_dealt(slot_dealt),
       .slot_read_idle(slot_read_idle)
   );
 
@@ -159,6 +168,7 @@ module bnp_state
       .rst_n(rst_n),
       .st_wr(st_wr),
       .col(col),
+      .head(head),
       .slot_valid(slot_valid),
       .slot_new(slot_new),
       .slot_drop(slot_drop),
@@ -169,6 +179,8 @@ module bnp_state
       .slot_out_addr(slot_out_addr),
       .slot_c_addr(slot_c_addr),
       .slot_active_mask(slot_active_mask),
+      .slot_gate_units(slot_gate_units),
+      .slot_proj_units(slot_proj_units),
       .write_err_valid(write_err_valid),
       .write_err_slot(write_err_slot),
       .write_err(write_err),

@@ -1,7 +1,8 @@
 // Cell-record prefetch of the state manager. Records of the queued steps are read in
-// cell order into a 128-beat ring, with ring room reserved for every beat requested,
-// and handed to the cell update one chunk at a time with reset streams zeroed. A build
-// of 32 streams or fewer keeps only the first beat of every record.
+// cell order into a 128-beat ring of two banks, with ring room reserved for every beat
+// requested. Record c goes to the buffer of engine c mod ENGINES and is handed to that
+// engine's cell update one chunk at a time with reset streams zeroed. A build of 32
+// streams or fewer keeps only the first beat of every record.
 module bnp_state_prefetch
   import bnp_pkg::*;
 #(
@@ -10,7 +11,7 @@ module bnp_state_prefetch
     input logic clk,
     input logic rst_n,
     bnp_dma_rd_if.client st_rd,
-    bnp_cstate_if.source cstate,
+    bnp_cstate_if.source cstate[ENGINES],
 
     input logic head,
     input logic [QUEUE-1:0] slot_valid,
@@ -26,7 +27,7 @@ module bnp_state_prefetch
     output logic read_err_valid,
     output logic read_err_slot,
     output dma_err_e read_err,
-    output logic [QUEUE-1:0] slot_served,
+    output logic [QUEUE-1:0] slot_dealt,
     output logic [QUEUE-1:0] slot_read_idle
 );
 
@@ -38,7 +39,10 @@ module bnp_state_prefetch
   localparam int CHUNKS_PER_BEAT = BEAT_STREAMS / ACT_LANES;
   localparam int SUB_W = (CHUNKS_PER_BEAT > 1) ? $clog2(CHUNKS_PER_BEAT) : 1;
 
-  // The ring covers 256 cycles of latency at one cell per ACT_CHUNKS * 4 cycles
+  // Both engines on four-group LSTM rows take a record of two beats every 8 cycles, and
+  // on four-group GRU rows every 6 cycles. At a round trip of about 290 cycles that is
+  // 73 or 97 beats in flight, 5 or 7 requests, so 8 requests and a 128-beat ring keep
+  // ahead of both with a request to spare.
   localparam int RING = 128;
   localparam int KEEP_SHIFT = (USED_BEATS == REC_BEATS) ? 0 : 1;
   localparam int RING_W = $clog2(RING);
@@ -49,6 +53,10 @@ module bnp_state_prefetch
   localparam int REQ_CNT_W = REQ_PTR_W + 1;
   localparam int LEFT_W = DIM_W + 1;
   localparam int ADDR_LOW_W = 24;
+
+  // Beats of each engine's record buffer, one whole record at full size
+  localparam int BUFFER = 2;
+  localparam int BUFFER_W = $clog2(BUFFER);
 
   // Issue side
   logic [QUEUE-1:0] slot_started;
@@ -84,8 +92,11 @@ module bnp_state_prefetch
   logic [RING_W-1:0] ring_wr_ptr;
   logic [RING_W-1:0] ring_rd_ptr;
   logic [QUEUE-1:0][CREDIT_W-1:0] slot_buffered;
-  logic ram_en;
-  logic [RING_W-1:0] ram_addr;
+  logic [RING_W-1:0] read_addr;
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [1:0][RING_W-2:0] bank_addr;
+  logic [1:0][BEAT_W-1:0] bank_rdata;
   logic [BEAT_W-1:0] ram_rdata;
 
   // Hand-off side
@@ -93,23 +104,28 @@ module bnp_state_prefetch
   logic serve_valid;
   logic serve_skip;
   logic serve_read;
+  logic [ENGINE_W-1:0] deal_engine;
   logic [QUEUE-1:0][DIM_W-1:0] slot_cell;
   logic read_beat;
   logic cell_end;
   logic fetch_valid;
   logic fetch_owner;
+  logic [ENGINE_W-1:0] fetch_engine;
   logic [DIM_W-1:0] fetch_cell;
   logic fetch_beat;
-  logic hold_valid;
-  logic hold_slot;
-  logic [DIM_W-1:0] hold_cell;
-  logic hold_beat;
-  logic [SUB_W-1:0] hold_sub;
-  logic [BEAT_W-1:0] hold_data;
-  logic hold_drop;
-  logic hold_free;
-  logic handoff;
-  logic hold_last;
+  logic fetch_bank;
+  logic [ENGINES-1:0] buffer_room;
+  logic [QUEUE-1:0][ENGINES-1:0] buffer_holds;
+
+  // Hand-off of every engine, flattened for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ENGINES-1:0] deal_valid;
+  logic [ENGINES-1:0] deal_ready;
+  logic [ENGINES-1:0][TAG_W-1:0] deal_tag;
+  logic [ENGINES-1:0][COL_W-1:0] deal_cell;
+  logic [ENGINES-1:0][CHUNK_W-1:0] deal_chunk;
+  logic [ENGINES-1:0] deal_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Issue in queue order, one step at a time
   assign start_head = slot_valid[head] && !slot_started[head] && !slot_drop[head] &&
@@ -221,39 +237,49 @@ module bnp_state_prefetch
     end
   end
 
-  // Step whose records are handed over now
+  // Step whose records are read out of the ring now
   always_comb begin
     serve_slot = head;
-    if (!slot_valid[head] || (slot_cells[head] == '0) || slot_served[head] ||
+    if (!slot_valid[head] || (slot_cells[head] == '0) || slot_dealt[head] ||
         (slot_drop[head] && slot_read_idle[head])) begin
       serve_slot = ~head;
     end
   end
 
   assign serve_valid = slot_valid[serve_slot] && (slot_cells[serve_slot] != '0) &&
-                       !slot_served[serve_slot];
+                       !slot_dealt[serve_slot];
   assign serve_skip = serve_valid && slot_drop[serve_slot] && (slot_buffered[serve_slot] != '0);
+  assign deal_engine = ENGINE_W'(slot_cell[serve_slot]);
 
-  // A read waits for the whole record and gives way to the landing write
-  assign hold_free = !hold_valid || (handoff && hold_last) || hold_drop;
-  assign serve_read = serve_valid && !slot_drop[serve_slot] && !land_valid && !fetch_valid &&
-                      hold_free && (slot_buffered[serve_slot] >= CREDIT_W'(USED_BEATS));
+  // A read waits for the whole record and for room in its engine's buffer. The ring is
+  // two banks by beat parity, so a read goes on beside a landing write to the other bank
+  // and a landing burst holds the reads back by a cycle at most.
+  assign read_addr = ring_rd_ptr + RING_W'(read_beat);
+  assign serve_read = serve_valid && !slot_drop[serve_slot] &&
+                      !(land_valid && (ring_wr_ptr[0] == read_addr[0])) &&
+                      buffer_room[deal_engine] &&
+                      (slot_buffered[serve_slot] >= CREDIT_W'(USED_BEATS));
   assign cell_end = (USED_BEATS == 1) || read_beat;
 
-  assign ram_en = land_valid || serve_read;
-  assign ram_addr = land_valid ? ring_wr_ptr : ring_rd_ptr + RING_W'(read_beat);
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_we[b]   = land_valid && (ring_wr_ptr[0] == 1'(b));
+    assign bank_en[b]   = bank_we[b] || (serve_read && (read_addr[0] == 1'(b)));
+    assign bank_addr[b] = bank_we[b] ? ring_wr_ptr[RING_W-1:1] : read_addr[RING_W-1:1];
 
-  bnp_ram_1p #(
-      .WIDTH(BEAT_W),
-      .DEPTH(RING)
-  ) u_ring (
-      .clk(clk),
-      .en(ram_en),
-      .we(land_valid),
-      .addr(ram_addr),
-      .wdata(land_data),
-      .rdata(ram_rdata)
-  );
+    bnp_ram_1p #(
+        .WIDTH(BEAT_W),
+        .DEPTH(RING / 2)
+    ) u_ring (
+        .clk(clk),
+        .en(bank_en[b]),
+        .we(bank_we[b]),
+        .addr(bank_addr[b]),
+        .wdata(land_data),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  assign ram_rdata = bank_rdata[fetch_bank];
 
   // Ring pointers, buffered beats and credits
   always_comb begin
@@ -277,7 +303,7 @@ module bnp_state_prefetch
       credit <= CREDIT_W'(RING);
       slot_buffered <= '0;
       slot_cell <= '0;
-      slot_served <= '0;
+      slot_dealt <= '0;
     end else begin
       credit <= credit + credit_back - (fetch_issue ? fetch_room : '0);
       if (land_valid) begin
@@ -300,20 +326,19 @@ module bnp_state_prefetch
             ((serve_read && cell_end && (serve_slot == 1'(s))) ? CREDIT_W'(USED_BEATS) : '0);
         if (serve_read && cell_end && (serve_slot == 1'(s))) begin
           slot_cell[s] <= slot_cell[s] + 1'b1;
-        end
-        if (handoff && hold_last && (hold_slot == 1'(s)) && (hold_beat == 1'(USED_BEATS - 1)) &&
-            (hold_cell == slot_cells[s] - 1'b1)) begin
-          slot_served[s] <= 1'b1;
+          if (slot_cell[s] == slot_cells[s] - 1'b1) begin
+            slot_dealt[s] <= 1'b1;
+          end
         end
         if (slot_new[s]) begin
-          slot_cell[s]   <= '0;
-          slot_served[s] <= 1'b0;
+          slot_cell[s]  <= '0;
+          slot_dealt[s] <= 1'b0;
         end
       end
     end
   end
 
-  // Read in flight, then the holding register
+  // Read in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid <= 1'b0;
@@ -324,52 +349,116 @@ module bnp_state_prefetch
 
   always_ff @(posedge clk) begin
     if (serve_read) begin
-      fetch_owner <= serve_slot;
-      fetch_cell  <= slot_cell[serve_slot];
-      fetch_beat  <= read_beat;
+      fetch_owner  <= serve_slot;
+      fetch_engine <= deal_engine;
+      fetch_cell   <= slot_cell[serve_slot];
+      fetch_beat   <= read_beat;
+      fetch_bank   <= read_addr[0];
     end
   end
 
-  assign hold_drop = hold_valid && slot_drop[hold_slot];
-  assign hold_last = (hold_sub == SUB_W'(CHUNKS_PER_BEAT - 1));
-  assign handoff   = cstate.valid && cstate.ready;
+  // Record buffer of each engine, chunks out with reset streams zeroed. Records reach
+  // the buffers in cell order, so the record of the oldest unit not yet through the
+  // column merge is always in its buffer or next out of the ring.
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    logic [BUFFER-1:0] entry_valid;
+    logic [BUFFER-1:0] entry_slot;
+    logic [BUFFER-1:0][DIM_W-1:0] entry_cell;
+    logic [BUFFER-1:0] entry_beat;
+    logic [BUFFER-1:0][BEAT_W-1:0] entry_data;
+    logic [BUFFER_W-1:0] wr_ptr;
+    logic [BUFFER_W-1:0] rd_ptr;
+    logic [SUB_W-1:0] sub;
+    logic [BUFFER_W:0] used;
+    logic push;
+    logic pop;
+    logic front_valid;
+    logic front_slot;
+    logic front_beat;
+    logic front_drop;
+    logic front_last;
+    logic handoff;
+    logic [BEAT_W-1:0] front_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid <= 1'b0;
-      hold_sub   <= '0;
-    end else if (fetch_valid) begin
-      hold_valid <= 1'b1;
-      hold_sub   <= '0;
-    end else if (hold_drop || (handoff && hold_last)) begin
-      hold_valid <= 1'b0;
-    end else if (handoff) begin
-      hold_sub <= hold_sub + 1'b1;
+    assign push = fetch_valid && (fetch_engine == ENGINE_W'(e));
+    assign front_valid = entry_valid[rd_ptr];
+    assign front_slot = entry_slot[rd_ptr];
+    assign front_beat = entry_beat[rd_ptr];
+    assign front_data = entry_data[rd_ptr];
+    assign front_drop = front_valid && slot_drop[front_slot];
+    assign front_last = (sub == SUB_W'(CHUNKS_PER_BEAT - 1));
+    assign handoff = cstate[e].valid && cstate[e].ready;
+    assign pop = front_drop || (handoff && front_last);
+
+    always_comb begin
+      used = '0;
+      for (int i = 0; i < BUFFER; i++) begin
+        used = used + (BUFFER_W + 1)'(entry_valid[i]);
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (fetch_valid) begin
-      hold_slot <= fetch_owner;
-      hold_cell <= fetch_cell;
-      hold_beat <= fetch_beat;
-      hold_data <= ram_rdata;
+    // Room counts the read in flight
+    assign buffer_room[e] = (used + (BUFFER_W + 1)'(push)) < (BUFFER_W + 1)'(BUFFER);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_valid <= '0;
+        wr_ptr <= '0;
+        rd_ptr <= '0;
+        sub <= '0;
+      end else begin
+        if (push) begin
+          entry_valid[wr_ptr] <= 1'b1;
+          wr_ptr <= wr_ptr + 1'b1;
+        end
+        if (pop) begin
+          entry_valid[rd_ptr] <= 1'b0;
+          rd_ptr <= rd_ptr + 1'b1;
+          sub <= '0;
+        end else if (handoff) begin
+          sub <= sub + 1'b1;
+        end
+      end
     end
-  end
 
-  // Chunk out, reset streams zeroed
-  assign cstate.valid = hold_valid && !slot_drop[hold_slot];
-  assign cstate.tag = slot_tag[hold_slot];
-  assign cstate.cell_index = COL_W'(hold_cell);
-  assign cstate.chunk = CHUNK_W'(hold_beat * CHUNKS_PER_BEAT + hold_sub);
+    always_ff @(posedge clk) begin
+      if (push) begin
+        entry_slot[wr_ptr] <= fetch_owner;
+        entry_cell[wr_ptr] <= fetch_cell;
+        entry_beat[wr_ptr] <= fetch_beat;
+        entry_data[wr_ptr] <= ram_rdata;
+      end
+    end
 
-  for (genvar lane = 0; lane < ACT_LANES; lane++) begin : g_lane
-    logic [CELL_W-1:0] raw;
-    logic zero;
-    assign raw = hold_data[(int'(hold_sub)*ACT_LANES+lane)*CELL_W+:CELL_W];
-    assign zero = slot_zero_mask[hold_slot][int'(hold_beat)*BEAT_STREAMS+
-                                            int'(hold_sub)*ACT_LANES+lane];
-    assign cstate.value[lane] = zero ? '0 : raw;
+    assign cstate[e].valid = front_valid && !slot_drop[front_slot];
+    assign cstate[e].tag = slot_tag[front_slot];
+    assign cstate[e].cell_index = COL_W'(entry_cell[rd_ptr]);
+    assign cstate[e].chunk = CHUNK_W'(front_beat * CHUNKS_PER_BEAT + sub);
+
+    for (genvar lane = 0; lane < ACT_LANES; lane++) begin : g_lane
+      logic [CELL_W-1:0] raw;
+      logic zero;
+      assign raw = front_data[(int'(sub)*ACT_LANES+lane)*CELL_W+:CELL_W];
+      assign zero = slot_zero_mask[front_slot][int'(front_beat)*BEAT_STREAMS+
+                                               int'(sub)*ACT_LANES+lane];
+      assign cstate[e].value[lane] = zero ? '0 : raw;
+    end
+
+    for (genvar s = 0; s < QUEUE; s++) begin : g_holds
+      logic [BUFFER-1:0] hit;
+      for (genvar i = 0; i < BUFFER; i++) begin : g_entry
+        assign hit[i] = entry_valid[i] && (entry_slot[i] == 1'(s));
+      end
+      assign buffer_holds[s][e] = (hit != '0);
+    end
+
+    // Hand-off, flattened
+    assign deal_valid[e] = cstate[e].valid;
+    assign deal_ready[e] = cstate[e].ready;
+    assign deal_tag[e]   = cstate[e].tag;
+    assign deal_cell[e]  = cstate[e].cell_index;
+    assign deal_chunk[e] = cstate[e].chunk;
+    assign deal_drop[e]  = front_drop;
   end
 
   // Nothing of a step left inside
@@ -378,7 +467,7 @@ module bnp_state_prefetch
                                !(fetch_active && (fetch_slot == 1'(s))) &&
                                !(land_valid && (land_slot == 1'(s))) &&
                                !(fetch_valid && (fetch_owner == 1'(s))) &&
-                               !(hold_valid && (hold_slot == 1'(s)));
+                               (buffer_holds[s] == '0);
   end
 
 endmodule

@@ -1,7 +1,8 @@
-// Write side of the state manager. Columns from the cell update are split into the h
-// state, output and cell-record destinations, each a 64-beat ring in which runs of
-// contiguous records are merged into requests of up to 16 beats. Sealed runs go to the
-// request side, and their writes are counted per step until the responses are back.
+// Write side of the state manager. Columns from the cell updates, merged back into the
+// dealt order, are split into the h state, output and cell-record destinations, each a
+// 64-beat ring in which runs of contiguous records are merged into requests of up to 16
+// beats. Sealed runs go to the request side, and their writes are counted per step
+// until the responses are back.
 module bnp_state_writer
   import bnp_pkg::*;
 #(
@@ -10,8 +11,9 @@ module bnp_state_writer
     input logic clk,
     input logic rst_n,
     bnp_dma_wr_if.client st_wr,
-    bnp_col_if.sink col,
+    bnp_col_if.sink col[ENGINES],
 
+    input logic head,
     input logic [QUEUE-1:0] slot_valid,
     input logic [QUEUE-1:0] slot_new,
     input logic [QUEUE-1:0] slot_drop,
@@ -22,6 +24,8 @@ module bnp_state_writer
     input logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_out_addr,
     input logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_c_addr,
     input logic [QUEUE-1:0][STREAMS-1:0] slot_active_mask,
+    input logic [QUEUE-1:0][DIM_W-1:0] slot_gate_units,
+    input logic [QUEUE-1:0][DIM_W-1:0] slot_proj_units,
 
     output logic write_err_valid,
     output logic write_err_slot,
@@ -54,16 +58,20 @@ module bnp_state_writer
     logic [BEATS_W-1:0] beats;
   } sealed_t;
 
-  // Column intake: a one-entry hold in front of the column stage keeps col.ready a flop
-  logic hold_valid;
-  logic hold_owner;
-  logic hold_live;
-  logic [ROW_W-1:0] hold_col;
-  logic [DESTS-1:0] hold_dest;
-  logic hold_last;
-  logic [H_W-1:0] hold_h;
-  logic [STREAMS-1:0][CELL_W-1:0] hold_c;
-  logic col_take;
+  // Column intake in dealt order
+  logic merge_valid;
+  logic merge_owner;
+  logic [ROW_W-1:0] merge_col;
+  logic [DESTS-1:0] merge_dest;
+  logic merge_last;
+  // Source engine and its own last flag are read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ENGINE_W-1:0] merge_engine;
+  logic merge_own_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STREAMS-1:0][W8_W-1:0] merge_h;
+  logic [STREAMS-1:0][CELL_W-1:0] merge_c;
+  logic [QUEUE-1:0] slot_held;
   logic in_free;
   logic in_load;
 
@@ -71,13 +79,11 @@ module bnp_state_writer
   logic in_valid;
   logic in_phase;
   logic in_owner;
-  logic in_live;
   logic [ROW_W-1:0] in_col;
   logic [DESTS-1:0] in_dest;
   logic in_last;
   logic [H_W-1:0] in_h;
   logic [STREAMS-1:0][CELL_W-1:0] in_c;
-  logic [QUEUE-1:0] col_hit;
   logic in_done;
   logic in_stall;
   logic [DESTS-1:0] want;
@@ -136,37 +142,36 @@ module bnp_state_writer
   logic [QUEUE-1:0][PENDING_W-1:0] slot_pending;
   logic [QUEUE-1:0][PENDING_W-1:0] sealed_now;
 
+  bnp_state_merge #(
+      .QUEUE(QUEUE),
+      .DESTS(DESTS)
+  ) u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .col(col),
+      .head(head),
+      .slot_valid(slot_valid),
+      .slot_new(slot_new),
+      .slot_drop(slot_drop),
+      .slot_tag(slot_tag),
+      .slot_gate_units(slot_gate_units),
+      .slot_proj_units(slot_proj_units),
+      .stage_free(in_free),
+      .merge_valid(merge_valid),
+      .merge_engine(merge_engine),
+      .merge_owner(merge_owner),
+      .merge_col(merge_col),
+      .merge_dest(merge_dest),
+      .merge_last(merge_last),
+      .merge_own_last(merge_own_last),
+      .merge_h(merge_h),
+      .merge_c(merge_c),
+      .slot_held(slot_held)
+  );
+
   // Column stage: one column, or two cycles when it carries a cell record
-  for (genvar s = 0; s < QUEUE; s++) begin : g_hit
-    assign col_hit[s] = slot_valid[s] && (slot_tag[s] == col.tag);
-  end
-
-  assign col.ready = !hold_valid;
-  assign col_take  = col.valid && !hold_valid;
-  assign in_free   = !in_valid || in_done;
-  assign in_load   = in_free && (hold_valid || col_take);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid <= 1'b0;
-    end else if (col_take && !in_free) begin
-      hold_valid <= 1'b1;
-    end else if (in_free) begin
-      hold_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (col_take && !in_free) begin
-      hold_owner <= col_hit[1];
-      hold_live <= col_hit != '0;
-      hold_col <= col.col;
-      hold_dest <= {col.wr_c, col.wr_out, col.wr_h};
-      hold_last <= col.last;
-      hold_h <= col.h;
-      hold_c <= col.c;
-    end
-  end
+  assign in_free = !in_valid || in_done;
+  assign in_load = in_free && merge_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,26 +188,17 @@ module bnp_state_writer
   end
 
   always_ff @(posedge clk) begin
-    if (in_load && hold_valid) begin
-      in_owner <= hold_owner;
-      in_live <= hold_live;
-      in_col <= hold_col;
-      in_dest <= hold_dest;
-      in_last <= hold_last;
-      in_h <= hold_h;
-      in_c <= hold_c;
-    end else if (in_load) begin
-      in_owner <= col_hit[1];
-      in_live <= col_hit != '0;
-      in_col <= col.col;
-      in_dest <= {col.wr_c, col.wr_out, col.wr_h};
-      in_last <= col.last;
-      in_h <= col.h;
-      in_c <= col.c;
+    if (in_load) begin
+      in_owner <= merge_owner;
+      in_col <= merge_col;
+      in_dest <= merge_dest;
+      in_last <= merge_last;
+      in_h <= merge_h;
+      in_c <= merge_c;
     end
   end
 
-  assign want = (in_valid && in_live && !slot_drop[in_owner]) ? in_dest : '0;
+  assign want = (in_valid && !slot_drop[in_owner]) ? in_dest : '0;
 
   for (genvar d = 0; d < DESTS; d++) begin : g_dest
     localparam int BEATS_PER_COL = (d == D_C) ? 2 : 1;
@@ -250,7 +246,7 @@ module bnp_state_writer
     end else begin : g_col_seal
       assign post_seal[d] = append[d] && ((run_beats[d] == BEATS_W'(MAX_BEATS)) || in_last);
     end
-    assign last_seal[d] = in_valid && in_live && !slot_drop[in_owner] && in_last && !in_stall &&
+    assign last_seal[d] = in_valid && !slot_drop[in_owner] && in_last && !in_stall &&
                           !want[d] && !in_phase && open_valid[d] && (open_owner[d] == in_owner);
     assign seal[d] = (pre_seal[d] && sealed_room[d]) || post_seal[d] || last_seal[d];
 
@@ -452,7 +448,7 @@ module bnp_state_writer
         slot_pending[s] <= slot_pending[s] + sealed_now[s] -
             PENDING_W'(skip_valid && (skip_owner == 1'(s))) -
             PENDING_W'(resp_valid && (resp_owner == 1'(s)));
-        if (in_done && in_live && in_last && (in_owner == 1'(s))) begin
+        if (in_done && in_last && (in_owner == 1'(s))) begin
           slot_last_seen[s] <= 1'b1;
         end
         if (slot_new[s]) begin
@@ -463,9 +459,8 @@ module bnp_state_writer
   end
 
   for (genvar s = 0; s < QUEUE; s++) begin : g_idle
-    assign slot_write_idle[s] = (slot_pending[s] == '0) &&
-                                !(hold_valid && hold_live && (hold_owner == 1'(s))) &&
-                                !(in_valid && in_live && (in_owner == 1'(s))) &&
+    assign slot_write_idle[s] = (slot_pending[s] == '0) && !slot_held[s] &&
+                                !(in_valid && (in_owner == 1'(s))) &&
                                 !(open_valid[D_H] && (open_owner[D_H] == 1'(s))) &&
                                 !(open_valid[D_OUT] && (open_owner[D_OUT] == 1'(s))) &&
                                 !(open_valid[D_C] && (open_owner[D_C] == 1'(s)));

@@ -1,6 +1,7 @@
 rtl/bnp_step_queue_sva.sv
 rtl/bnp_opbuf_sva.sv
 rtl/bnp_state_sva.sv
+rtl/bnp_state_merge_sva.sv
 rtl/bnp_act_sva.sv
 rtl/bnp_cell_sva.sv
 rtl/bnp_cell_skid_sva.sv

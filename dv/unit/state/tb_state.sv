@@ -1,4 +1,5 @@
-// State manager unit test with memory, column source, cell-record sink and scheduler models
+// State manager unit test with memory, scheduler, and per-engine column source and
+// cell-record sink models
 module tb_state;
   import bnp_pkg::*;
 
@@ -13,7 +14,6 @@ module tb_state;
     layer_type_e ltype;
     int cells;
     int proj;
-    bit gappy;
     longint h_addr;
     longint out_addr;
     longint c_addr;
@@ -26,6 +26,7 @@ module tb_state;
     status_e err_status;
     longint done;
     int cells_seen;
+    int rec_seen[ENGINES];
     int cols_sent;
     int writes_open;
     int records;
@@ -58,15 +59,16 @@ module tb_state;
     bit wr_c;
   } col_t;
 
-  col_t pending_col;
-  logic [STREAMS-1:0][W8_W-1:0] pending_h;
-  logic [STREAMS-1:0][CELL_W-1:0] pending_c;
+  col_t pending_col[ENGINES];
+  logic [STREAMS-1:0][W8_W-1:0] pending_h[ENGINES];
+  logic [STREAMS-1:0][CELL_W-1:0] pending_c[ENGINES];
 
-  int cs_queue[$];
-  int cs_chunk;
-  int col_queue[$];
-  int col_index;
-  int col_number;
+  int cs_queue[ENGINES][$];
+  int cs_chunk[ENGINES];
+  int col_queue[ENGINES][$];
+  int col_unit[ENGINES];
+  bit col_proj[ENGINES];
+
 
   // New steps reach the column source and the cell-record sink through a nonblocking
   // handoff, so both see a step one edge after the scheduler model posts it, whichever
@@ -81,8 +83,8 @@ module tb_state;
   bnp_step_if step ();
   bnp_dma_rd_if st_rd ();
   bnp_dma_wr_if st_wr ();
-  bnp_cstate_if cstate ();
-  bnp_col_if col ();
+  bnp_cstate_if cstate[ENGINES] ();
+  bnp_col_if col[ENGINES] ();
 
   bnp_state u_dut (
       .clk(clk),
@@ -105,9 +107,8 @@ module tb_state;
   int rd_err_pct;
   int wr_err_pct;
   int kill_pct;
-  int col_pct;
-  int sink_pct;
-  bit gappy_steps;
+  int col_pct[ENGINES];
+  int sink_pct[ENGINES];
   bit big_steps;
   bit take_kills;
   bit skip_steps;
@@ -130,6 +131,20 @@ module tb_state;
   int failed_steps;
   int take_kills_seen;
   int taken_step[longint];
+  bit odd_steps;
+  layer_type_e big_type;
+  int single_steps;
+  int lone_steps;
+  int odd_ok_steps;
+  int held_cycles[ENGINES];
+  int kills_apart;
+
+  // Paced sinks: cell c of a step may be taken from pace_start + pace_period * c on
+  int pace_period;
+  longint pace_start;
+  int pace_step;
+  longint pace_lag;
+  int pace_cells;
 
   // Dropped-run case: the request presented while the write port was held, and what
   // went out of the killed step after its kill
@@ -272,6 +287,7 @@ module tb_state;
     int per_run;
     int total;
     int first;
+    int want_beats;
     if (addr >= steps[id].h_addr && addr < steps[id].h_addr + 64 * 4096) begin
       base = steps[id].h_addr;
       unit_bytes = 64;
@@ -292,13 +308,9 @@ module tb_state;
       total = steps[id].cells;
     end
     // Contiguous columns go out as full 16-beat bursts from aligned runs
-    if (!steps[id].gappy) begin
-      int want_beats;
-      want_beats = ((total - first < per_run) ? total - first : per_run) * unit_bytes / 64;
-      if (first % per_run != 0 || beats != want_beats) begin
-        fail($sformatf("step %0d burst at record %0d of %0d has %0d beats", id, first, total, beats
-             ));
-      end
+    want_beats = ((total - first < per_run) ? total - first : per_run) * unit_bytes / 64;
+    if (first % per_run != 0 || beats != want_beats) begin
+      fail($sformatf("step %0d burst at record %0d of %0d has %0d beats", id, first, total, beats));
     end
     if (beats == 16) begin
       full_bursts++;
@@ -420,21 +432,48 @@ module tb_state;
   // Scheduler model
   int sched_left;
 
+  // Unit counts that are no multiple of LANES, single units and one unit per engine
+  function automatic int odd_count();
+    int pick;
+    pick = $urandom_range(9);
+    case (pick)
+      0, 1: return 1;
+      2: return 2;
+      3: return 3;
+      4: return LANES + 1;
+      5: return 2 * LANES - 1;
+      6: return 4 * LANES + 3;
+      7: return 33;
+      default: return $urandom_range(1, 40);
+    endcase
+  endfunction
+
+  function automatic int engine_units(int count, int engine);
+    return (count > engine) ? (count - engine + ENGINES - 1) / ENGINES : 0;
+  endfunction
+
   task automatic make_step(output step_t st, input int id);
     int limit;
     st.id = id;
-    st.ltype = layer_type_e'(big_steps ? 0 : $urandom_range(3));
+    st.ltype = big_steps ? big_type : layer_type_e'($urandom_range(3));
     limit = MAX_COLS / LANES;
     if (big_steps) begin
       st.cells = MAX_COLS;
+    end else if (odd_steps) begin
+      st.cells = odd_count();
     end else begin
       st.cells = LANES * $urandom_range(1, (limit > 8) ? 8 : limit);
     end
-    st.proj = (st.ltype == LT_PLSTM) ? LANES * $urandom_range(1, (limit > 8) ? 8 : limit) : 0;
-    st.gappy = gappy_steps && ($urandom_range(1) == 0);
-    st.h_addr = 64'h10_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
+    if (st.ltype != LT_PLSTM) begin
+      st.proj = 0;
+    end else if (odd_steps) begin
+      st.proj = odd_count();
+    end else begin
+      st.proj = LANES * $urandom_range(1, (limit > 8) ? 8 : limit);
+    end
+    st.h_addr   = 64'h10_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
     st.out_addr = 64'h20_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
-    st.c_addr = 64'h30_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
+    st.c_addr   = 64'h30_0000_0000 + (longint'(id) << 20) + (longint'($urandom_range(255)) << 6);
     for (int s = 0; s < STREAMS; s++) begin
       st.active_mask[s] = ($urandom_range(3) != 0);
       st.zero_mask[s]   = ($urandom_range(2) == 0);
@@ -451,6 +490,9 @@ module tb_state;
     st.err_status = ST_OK;
     st.done = -1;
     st.cells_seen = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      st.rec_seen[e] = 0;
+    end
     st.cols_sent = 0;
     st.writes_open = 0;
     st.records = 0;
@@ -467,7 +509,6 @@ module tb_state;
       st.ltype = LT_LSTM;
       st.cells = SKIP_CELLS;
       st.proj = 0;
-      st.gappy = 0;
       st.kill_at = -1;
     end
   endtask
@@ -511,15 +552,35 @@ module tb_state;
           end
           // A column taken at edge X is held inside through the next cycle, and the report
           // at edge D was decided in the cycle before edge D - 1.
-          if (taken_step.exists(cycle - 2) && taken_step[cycle-2] == id) begin
-            fail($sformatf("step %0d reported while its column taken at %0d was still inside",
-                           id, cycle - 2));
+          for (int e = 0; e < ENGINES; e++) begin
+            if (taken_step.exists(
+                    (cycle - 2) * ENGINES + e
+                ) && taken_step[(cycle-2)*ENGINES+e] == id) begin
+              fail($sformatf(
+                   "step %0d reported while its column taken at %0d was still inside (killed %0d, error %0d)",
+                   id,
+                   cycle - 2,
+                   steps[id].killed,
+                   steps[id].first_err
+                   ));
+            end
           end
           if (steps[id].take_kill && want == ST_ABORTED) begin
             take_kills_seen++;
           end
           if (want == ST_OK) begin
             ok_steps++;
+            if (odd_steps) begin
+              if (steps[id].cells % LANES != 0 || steps[id].proj % LANES != 0) begin
+                odd_ok_steps++;
+              end
+              if (steps[id].cells == 1 || steps[id].proj == 1) begin
+                single_steps++;
+              end
+              if (steps[id].cells == 1 && steps[id].proj <= 1) begin
+                lone_steps++;
+              end
+            end
             if (steps[id].ltype != LT_FC && steps[id].cells_seen != steps[id].cells) begin
               fail($sformatf(
                    "step %0d done after %0d of %0d cell records",
@@ -569,6 +630,14 @@ module tb_state;
           step.kill_valid <= 1'b1;
           step.kill_tag   <= steps[id].tag;
           steps[id].killed = cycle;
+          // Engines apart: one is held at the merge with a column of the step, or one
+          // is two units or more ahead of the other
+          if (col_queue[0].size() != 0 && col_queue[1].size() != 0 && col_queue[0][0] == id &&
+              col_queue[1][0] == id && col_proj[0] == col_proj[1] &&
+              ((col[0].valid && !col[0].ready) || (col[1].valid && !col[1].ready) ||
+               col_unit[0] > col_unit[1] + 2 || col_unit[1] > col_unit[0] + 2)) begin
+            kills_apart++;
+          end
           break;
         end
       end
@@ -584,7 +653,7 @@ module tb_state;
         if (tag >= 0) begin
           step_t st;
           make_step(st, step_count);
-          st.tag = TAG_W'(tag);
+          st.tag  = TAG_W'(tag);
           st.sent = cycle + 1;
           if (st.take_kill) begin
             st.kill_due = st.sent + 4;
@@ -608,7 +677,7 @@ module tb_state;
           step.cmd.zero_mask <= st.zero_mask;
           sched_queue.push_back(step_count);
           posted_valid <= 1'b1;
-          posted_step <= step_count;
+          posted_step  <= step_count;
           step_count++;
           sched_left--;
         end
@@ -616,81 +685,109 @@ module tb_state;
     end
   end
 
-  // Cell-record sink: cell order, chunk order, zero mask
+  // Cell-record sinks: engine e takes cells e, e + ENGINES and so on, in chunk order,
+  // with the zero mask applied
 
-  always @(posedge clk) begin
-    cstate.ready <= ($urandom_range(99) < sink_pct);
-    if (!rst_n) begin
-      cs_queue.delete();
-      cs_chunk = 0;
-    end else begin
-      if (posted_valid) begin
-        cs_queue.push_back(posted_step);
+  for (genvar e = 0; e < ENGINES; e++) begin : g_sink
+    function automatic bit paced_off(int id);
+      if (pace_period == 0 || id != pace_step || pace_start < 0) begin
+        return 0;
       end
-      // Steps without records, and dead steps, drop out of the expected order
-      while (cs_queue.size() != 0 && (steps[cs_queue[0]].ltype == LT_FC || (step_dead(
-          cs_queue[0]
-      ) && !(cstate.valid && cstate.tag == steps[cs_queue[0]].tag)))) begin
-        void'(cs_queue.pop_front());
-        cs_chunk = 0;
+      return cycle < pace_start + longint'(pace_period) *
+          longint'(e + ENGINES * steps[id].rec_seen[e]);
+    endfunction
+
+    always @(posedge clk) begin
+      bit paced;
+      paced = 0;
+      if (cs_queue[e].size() != 0) begin
+        paced = paced_off(cs_queue[e][0]);
       end
-      if (cstate.valid && cstate.ready) begin
-        int id;
-        if (cs_queue.size() == 0 || cstate.tag != steps[cs_queue[0]].tag) begin
-          // The last records of a step that was just killed or failed may still pass
-          if (!dead_tag(cstate.tag)) begin
-            for (int i = 0; i < step_count; i++) begin
-              $display("step %0d tag %0d type %0d cells %0d seen %0d sent %0d done %0d", i,
-                       steps[i].tag, steps[i].ltype, steps[i].cells, steps[i].cells_seen,
-                       steps[i].sent, steps[i].done);
-            end
-            fail($sformatf(
-                 "cell record of an unexpected step: tag %0d cell %0d, expected step %0d",
-                 cstate.tag,
-                 cstate.cell_index,
-                 (cs_queue.size() != 0) ? cs_queue[0] : -1
-                 ));
-          end
-        end else begin
-          id = cs_queue[0];
-          if (int'(cstate.cell_index) != (steps[id].cells_seen % MAX_COLS) ||
-              int'(cstate.chunk) != cs_chunk) begin
-            fail($sformatf(
-                 "step %0d record %0d chunk %0d, expected %0d chunk %0d",
-                 id,
-                 cstate.cell_index,
-                 cstate.chunk,
-                 steps[id].cells_seen,
-                 cs_chunk
-                 ));
-          end
-          for (int lane = 0; lane < ACT_LANES; lane++) begin
-            int s;
-            logic [15:0] want;
-            s = cs_chunk * ACT_LANES + lane;
-            want = steps[id].zero_mask[s] ? 16'h0 :
-                cell_value(steps[id].c_addr, steps[id].cells_seen, s);
-            if (cstate.value[lane] != want) begin
+      cstate[e].ready <= ($urandom_range(99) < sink_pct[e]) && !paced;
+      if (!rst_n) begin
+        cs_queue[e].delete();
+        cs_chunk[e] = 0;
+      end else begin
+        if (posted_valid) begin
+          cs_queue[e].push_back(posted_step);
+        end
+        // Steps without records of this engine, and dead steps, drop out of the order
+        while (cs_queue[e].size() != 0 && (steps[cs_queue[e][0]].ltype == LT_FC || engine_units(
+            steps[cs_queue[e][0]].cells, e
+        ) == 0 || (step_dead(
+            cs_queue[e][0]
+        ) && !(cstate[e].valid && cstate[e].tag == steps[cs_queue[e][0]].tag)))) begin
+          void'(cs_queue[e].pop_front());
+          cs_chunk[e] = 0;
+        end
+        if (cstate[e].valid && cstate[e].ready) begin
+          int id;
+          int cell_no;
+          if (cs_queue[e].size() == 0 || cstate[e].tag != steps[cs_queue[e][0]].tag) begin
+            // The last records of a step that was just killed or failed may still pass
+            if (!dead_tag(cstate[e].tag)) begin
               fail($sformatf(
-                   "step %0d cell %0d stream %0d: %h, want %h",
-                   id,
-                   steps[id].cells_seen,
-                   s,
-                   cstate.value[lane],
-                   want
+                   "engine %0d: cell record of an unexpected step: tag %0d cell %0d, expected step %0d",
+                   e,
+                   cstate[e].tag,
+                   cstate[e].cell_index,
+                   (cs_queue[e].size() != 0) ? cs_queue[e][0] : -1
                    ));
             end
-          end
-          chunks_checked++;
-          if (cs_chunk == ACT_CHUNKS - 1) begin
-            cs_chunk = 0;
-            steps[id].cells_seen++;
-            if (steps[id].cells_seen == steps[id].cells) begin
-              steps[id].served = cycle;
-              void'(cs_queue.pop_front());
-            end
           end else begin
-            cs_chunk++;
+            id = cs_queue[e][0];
+            cell_no = e + ENGINES * steps[id].rec_seen[e];
+            if (pace_period != 0 && id == pace_step && cs_chunk[e] == 0) begin
+              if (pace_start < 0) begin
+                pace_start = cycle;
+              end else if (cycle - (pace_start + longint'(pace_period) * longint'(cell_no)) >
+                           pace_lag) begin
+                pace_lag = cycle - (pace_start + longint'(pace_period) * longint'(cell_no));
+              end
+              pace_cells++;
+            end
+            if (int'(cstate[e].cell_index) != (cell_no % MAX_COLS) ||
+                int'(cstate[e].chunk) != cs_chunk[e]) begin
+              fail($sformatf(
+                   "engine %0d: step %0d record %0d chunk %0d, expected %0d chunk %0d",
+                   e,
+                   id,
+                   cstate[e].cell_index,
+                   cstate[e].chunk,
+                   cell_no,
+                   cs_chunk[e]
+                   ));
+            end
+            for (int lane = 0; lane < ACT_LANES; lane++) begin
+              int s;
+              logic [15:0] want;
+              s = cs_chunk[e] * ACT_LANES + lane;
+              want = steps[id].zero_mask[s] ? 16'h0 : cell_value(steps[id].c_addr, cell_no, s);
+              if (cstate[e].value[lane] != want) begin
+                fail($sformatf(
+                     "step %0d cell %0d stream %0d: %h, want %h",
+                     id,
+                     cell_no,
+                     s,
+                     cstate[e].value[lane],
+                     want
+                     ));
+              end
+            end
+            chunks_checked++;
+            if (cs_chunk[e] == ACT_CHUNKS - 1) begin
+              cs_chunk[e] = 0;
+              steps[id].rec_seen[e]++;
+              steps[id].cells_seen++;
+              if (steps[id].cells_seen == steps[id].cells) begin
+                steps[id].served = cycle;
+              end
+              if (steps[id].rec_seen[e] == engine_units(steps[id].cells, e)) begin
+                void'(cs_queue[e].pop_front());
+              end
+            end else begin
+              cs_chunk[e]++;
+            end
           end
         end
       end
@@ -708,127 +805,142 @@ module tb_state;
     steps[id].records++;
   endtask
 
-  task automatic send_column(int id, int number, bit wr_h, bit wr_out, bit wr_c, bit last);
-    logic [STREAMS-1:0][  W8_W-1:0] h;
-    logic [STREAMS-1:0][CELL_W-1:0] c;
-    if (cycle < steps[id].sent) begin
-      fail($sformatf("test bug: column of step %0d ahead of its step command", id));
-    end
-    for (int s = 0; s < STREAMS; s++) begin
-      h[s] = W8_W'($urandom());
-      c[s] = CELL_W'($urandom());
-    end
-    col.valid <= 1'b1;
-    col.tag <= steps[id].tag;
-    col.col <= ROW_W'(number);
-    col.wr_h <= wr_h;
-    col.wr_out <= wr_out;
-    col.wr_c <= wr_c;
-    col.last <= last;
-    col.h <= h;
-    col.c <= c;
-    pending_col = '{id, number, wr_h, wr_out, wr_c};
-    pending_h   = h;
-    pending_c   = c;
-  endtask
-
-
-  // Record images the accepted column should produce
-  task automatic expect_column();
+  // Record images an accepted column should produce
+  task automatic expect_column(int e);
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     int id;
-    id   = pending_col.id;
+    id   = pending_col[e].id;
     data = '0;
     strb = '0;
     for (int s = 0; s < STREAMS; s++) begin
-      data[s*8+:8] = pending_h[s];
+      data[s*8+:8] = pending_h[e][s];
       strb[s] = steps[id].active_mask[s];
     end
-    if (pending_col.wr_h) begin
-      expect_record(id, steps[id].h_addr + 64 * pending_col.number, data, strb);
+    if (pending_col[e].wr_h) begin
+      expect_record(id, steps[id].h_addr + 64 * pending_col[e].number, data, strb);
     end
-    if (pending_col.wr_out) begin
-      expect_record(id, steps[id].out_addr + 64 * pending_col.number, data, strb);
+    if (pending_col[e].wr_out) begin
+      expect_record(id, steps[id].out_addr + 64 * pending_col[e].number, data, strb);
     end
-    if (pending_col.wr_c) begin
+    if (pending_col[e].wr_c) begin
       for (int half = 0; half < 2; half++) begin
         data = '0;
         strb = '0;
         for (int i = 0; i < 32; i++) begin
           if (32 * half + i < STREAMS) begin
-            data[i*16+:16] = pending_c[32*half+i];
+            data[i*16+:16] = pending_c[e][32*half+i];
             strb[2*i] = steps[id].active_mask[32*half+i];
             strb[2*i+1] = steps[id].active_mask[32*half+i];
           end
         end
-        expect_record(id, steps[id].c_addr + 128 * pending_col.number + 64 * half, data, strb);
+        expect_record(id, steps[id].c_addr + 128 * pending_col[e].number + 64 * half, data, strb);
       end
     end
   endtask
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      col.valid <= 1'b0;
-      col_queue.delete();
-      col_index  = 0;
-      col_number = 0;
-    end else begin
-      if (posted_valid) begin
-        col_queue.push_back(posted_step);
+  function automatic bit has_unit(int id, bit proj, int unit);
+    return unit < (proj ? steps[id].proj : steps[id].cells);
+  endfunction
+
+  // Column sources: engine e sends units e, e + ENGINES and so on of each phase, a gate
+  // cell only after its cell record, and marks its own last column of the step
+  for (genvar e = 0; e < ENGINES; e++) begin : g_source
+    task automatic send_column(int id, int number, bit wr_h, bit wr_out, bit wr_c, bit last);
+      logic [STREAMS-1:0][  W8_W-1:0] h;
+      logic [STREAMS-1:0][CELL_W-1:0] c;
+      if (cycle < steps[id].sent) begin
+        fail($sformatf("test bug: column of step %0d ahead of its step command", id));
       end
-      if (col.valid && col.ready) begin
-        taken_step[cycle] = pending_col.id;
-        if (steps[pending_col.id].done < 0) begin
-          expect_column();
-        end
-        col.valid <= 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        h[s] = W8_W'($urandom());
+        c[s] = CELL_W'($urandom());
       end
-      if (!col.valid || col.ready) begin
-        while (col_queue.size() != 0 && step_dead(col_queue[0]) &&
-               cycle != steps[col_queue[0]].kill_due) begin
-          void'(col_queue.pop_front());
-          col_index  = 0;
-          col_number = 0;
+      col[e].valid <= 1'b1;
+      col[e].tag <= steps[id].tag;
+      col[e].col <= ROW_W'(number);
+      col[e].wr_h <= wr_h;
+      col[e].wr_out <= wr_out;
+      col[e].wr_c <= wr_c;
+      col[e].last <= last;
+      col[e].h <= h;
+      col[e].c <= c;
+      pending_col[e] = '{id, number, wr_h, wr_out, wr_c};
+      pending_h[e]   = h;
+      pending_c[e]   = c;
+    endtask
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        col[e].valid <= 1'b0;
+        col_queue[e].delete();
+        col_unit[e] = e;
+        col_proj[e] = 0;
+      end else begin
+        if (posted_valid) begin
+          col_queue[e].push_back(posted_step);
         end
-        // A step killed on intake offers its first column in its kill cycle
-        if (col_queue.size() != 0 &&
-            ($urandom_range(99) < col_pct || cycle == steps[col_queue[0]].kill_due) &&
-            (!steps[col_queue[0]].take_kill || cycle == steps[col_queue[0]].kill_due)) begin
-          int id;
-          int total;
-          bit gate_cell;
-          id = col_queue[0];
-          gate_cell = (steps[id].ltype != LT_FC) && (col_index < steps[id].cells);
-          total = (steps[id].ltype == LT_PLSTM) ? steps[id].cells + steps[id].proj :
-              steps[id].cells;
-          if (!gate_cell || steps[id].cells_seen > col_index) begin
-            bit last;
-            last = (col_index == total - 1);
-            case (steps[id].ltype)
-              LT_FC:   send_column(id, col_number, 0, 1, 0, last);
-              LT_PLSTM: begin
-                if (gate_cell) begin
-                  send_column(id, col_number, 0, 0, 1, last);
-                end else begin
-                  send_column(id, col_number, 1, 1, 0, last);
+        if (col[e].valid && !col[e].ready) begin
+          held_cycles[e]++;
+        end
+        if (col[e].valid && col[e].ready) begin
+          taken_step[cycle*ENGINES+e] = pending_col[e].id;
+          if (steps[pending_col[e].id].done < 0) begin
+            expect_column(e);
+          end
+          col[e].valid <= 1'b0;
+        end
+        if (!col[e].valid || col[e].ready) begin
+          // Dead steps and steps without a further unit of this engine drop out
+          while (col_queue[e].size() != 0 && ((step_dead(
+              col_queue[e][0]
+          ) && cycle != steps[col_queue[e][0]].kill_due) || !has_unit(
+              col_queue[e][0], col_proj[e], col_unit[e]
+          ))) begin
+            if (!step_dead(
+                    col_queue[e][0]
+                ) && !col_proj[e] && steps[col_queue[e][0]].ltype == LT_PLSTM && has_unit(
+                    col_queue[e][0], 1, e
+                )) begin
+              col_proj[e] = 1;
+              col_unit[e] = e;
+            end else begin
+              void'(col_queue[e].pop_front());
+              col_unit[e] = e;
+              col_proj[e] = 0;
+            end
+          end
+          // A step killed on intake offers its first column in its kill cycle
+          if (col_queue[e].size() != 0 && ($urandom_range(
+                  99
+              ) < col_pct[e] || cycle == steps[col_queue[e][0]].kill_due) &&
+                  (!steps[col_queue[e][0]].take_kill ||
+                   cycle == steps[col_queue[e][0]].kill_due)) begin
+            int id;
+            int unit;
+            bit proj;
+            bit gate_cell;
+            id = col_queue[e][0];
+            unit = col_unit[e];
+            proj = col_proj[e];
+            gate_cell = (steps[id].ltype != LT_FC) && !proj;
+            if (!gate_cell || steps[id].rec_seen[e] > unit / ENGINES) begin
+              bit last;
+              // Own last column: no later unit in this phase, and none in a later one
+              last = !has_unit(id, proj, unit + ENGINES) &&
+                  (proj || steps[id].ltype != LT_PLSTM || !has_unit(id, 1, e));
+              case (steps[id].ltype)
+                LT_FC:   send_column(id, unit, 0, 1, 0, last);
+                LT_PLSTM: begin
+                  if (!proj) begin
+                    send_column(id, unit, 0, 0, 1, last);
+                  end else begin
+                    send_column(id, unit, 1, 1, 0, last);
+                  end
                 end
-              end
-              default: send_column(id, col_number, 1, 1, 1, last);
-            endcase
-            col_index++;
-            col_number++;
-            if (steps[id].ltype == LT_PLSTM && col_index == steps[id].cells) begin
-              col_number = 0;
-            end
-            // Gappy steps skip a column now and then to force early flushes
-            if (steps[id].gappy && $urandom_range(4) == 0) begin
-              col_number++;
-            end
-            if (last) begin
-              void'(col_queue.pop_front());
-              col_index  = 0;
-              col_number = 0;
+                default: send_column(id, unit, 1, 1, 1, last);
+              endcase
+              col_unit[e] = unit + ENGINES;
             end
           end
         end
@@ -845,6 +957,13 @@ module tb_state;
       end
     end
     repeat (20) @(posedge clk);
+  endtask
+
+  task automatic set_engines(int col0, int col1, int sink0, int sink1);
+    col_pct[0]  = col0;
+    col_pct[1]  = col1;
+    sink_pct[0] = sink0;
+    sink_pct[1] = sink1;
   endtask
 
   task automatic set_knobs(int ready, int beat, int lmin, int lmax, int rd_err, int wr_err,
@@ -866,7 +985,7 @@ module tb_state;
     longint limit;
     int id;
     set_knobs(70, 70, 4, 80, 0, 0, 0);
-    col_pct = 100;
+    set_engines(100, 100, 70, 70);
     skip_steps = 1;
     wr_hold = 1;
     held_seen = 0;
@@ -910,7 +1029,7 @@ module tb_state;
     wr_hold = 0;
     run_steps(0);
     skip_steps = 0;
-    col_pct = 60;
+    set_engines(60, 60, 70, 70);
 
     if (steps[id].done < 0 || steps[id+1].done < 0) begin
       fail("dropped-run steps not reported");
@@ -933,6 +1052,38 @@ module tb_state;
 
   longint big_start;
 
+  // Full-size recurrent step at a latency of 256 cycles with both sinks paced to one cell
+  // every period cycles between them. Each record must be ready when it is due, so it is
+  // taken no later than the cycle after, the sink's ready being a register.
+  task automatic paced_step(layer_type_e ltype, int period);
+    set_knobs(100, 100, 256, 256, 0, 0, 0);
+    set_engines(100, 100, 100, 100);
+    big_steps = 1;
+    big_type = ltype;
+    pace_period = period;
+    pace_step = step_count;
+    pace_start = -1;
+    pace_lag = 0;
+    pace_cells = 0;
+    big_start = cycle;
+    run_steps(1);
+    big_steps = 0;
+    big_type = LT_LSTM;
+    pace_period = 0;
+    $display(
+        "%s step of %0d cells at latency 256, one cell per %0d cycles: first record after %0d cycles, latest record %0d cycles behind, done in %0d",
+        (ltype == LT_GRU) ? "GRU" : "LSTM", MAX_COLS, period, pace_start - big_start, pace_lag,
+        steps[step_count-1].done - big_start);
+    if (pace_cells != MAX_COLS || pace_lag > 1) begin
+      fail($sformatf(
+           "cell records fell %0d cycles behind one cell per %0d cycles (%0d records)",
+           pace_lag,
+           period,
+           pace_cells
+           ));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -940,27 +1091,24 @@ module tb_state;
     void'($urandom(seed));
     step.cmd_valid = 1'b0;
     step.kill_valid = 1'b0;
-    col.valid = 1'b0;
+    col[0].valid = 1'b0;
+    col[1].valid = 1'b0;
     st_rd.beat_valid = 1'b0;
     st_wr.resp_valid = 1'b0;
-    col_pct = 60;
-    sink_pct = 70;
-    gappy_steps = 0;
+    set_engines(60, 60, 70, 70);
     big_steps = 0;
+    big_type = LT_LSTM;
+    odd_steps = 0;
     skip_steps = 0;
     wr_hold = 0;
     skip_step = -1;
+    pace_period = 0;
     set_knobs(70, 70, 4, 80, 0, 0, 0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     // Mixed steps, random latency and back-pressure
     run_steps(60);
-
-    // Columns with gaps
-    gappy_steps = 1;
-    run_steps(30);
-    gappy_steps = 0;
 
     // Read errors, then write errors, with kills
     set_knobs(70, 70, 4, 150, 40, 0, 25);
@@ -970,8 +1118,7 @@ module tb_state;
 
     // Full-size recurrent step at a latency of 256 cycles, fast consumers
     set_knobs(100, 100, 256, 256, 0, 0, 0);
-    col_pct   = 100;
-    sink_pct  = 100;
+    set_engines(100, 100, 100, 100);
     big_steps = 1;
     big_start = cycle;
     run_steps(1);
@@ -982,8 +1129,11 @@ module tb_state;
     if (steps[step_count-1].served - big_start > MAX_COLS * ACT_CHUNKS * 4 + 600) begin
       fail("cell records not kept up with one cell per ACT_CHUNKS * 4 cycles");
     end
-    col_pct  = 60;
-    sink_pct = 70;
+
+    // Both engines on four-group rows: LSTM one cell per 8 cycles, GRU one per 6
+    paced_step(LT_LSTM, 8);
+    paced_step(LT_GRU, 6);
+    set_engines(60, 60, 70, 70);
 
     // Reset in mid-traffic, then carry on
     set_knobs(70, 70, 4, 80, 0, 0, 0);
@@ -1013,6 +1163,35 @@ module tb_state;
     // Runs of a killed step skipped behind a held write port
     dropped_runs();
 
+    // Odd unit counts and single units
+    odd_steps = 1;
+    run_steps(80);
+
+    // One engine much slower than the other, each way round, so the merge holds the
+    // fast one
+    set_engines(100, 4, 100, 10);
+    run_steps(25);
+    set_engines(4, 100, 10, 100);
+    run_steps(25);
+
+    // Kills while the engines are at different units
+    odd_steps = 0;
+    set_knobs(70, 70, 4, 80, 0, 0, 60);
+    set_engines(100, 8, 100, 20);
+    run_steps(60);
+    set_engines(8, 100, 20, 100);
+    run_steps(60);
+    set_engines(60, 60, 70, 70);
+
+    // Cell records held back by a long latency
+    odd_steps = 1;
+    set_knobs(70, 70, 900, 1200, 0, 0, 0);
+    set_engines(100, 100, 100, 100);
+    run_steps(20);
+    set_engines(60, 60, 70, 70);
+    set_knobs(70, 70, 4, 80, 0, 0, 0);
+    odd_steps = 0;
+
     if (ok_steps < 100 || aborted_steps == 0 || failed_steps < 4 || full_bursts < 50 ||
         chunks_checked < 1000) begin
       fail($sformatf(
@@ -1024,8 +1203,23 @@ module tb_state;
            chunks_checked
            ));
     end
+    if (single_steps < 10 || lone_steps < 5 || odd_ok_steps < 40 || held_cycles[0] < 100 ||
+        held_cycles[1] < 100 || kills_apart < 5) begin
+      fail($sformatf(
+           "too little coverage: single-unit %0d, engine 1 idle %0d, odd counts %0d, held %0d and %0d cycles, kills apart %0d",
+           single_steps,
+           lone_steps,
+           odd_ok_steps,
+           held_cycles[0],
+           held_cycles[1],
+           kills_apart
+           ));
+    end
     $display("steps ok %0d, aborted %0d, failed %0d; beats %0d, 16-beat bursts %0d, chunks %0d",
              ok_steps, aborted_steps, failed_steps, beats_checked, full_bursts, chunks_checked);
+    $display(
+        "odd counts ok %0d, single-unit phases %0d, engine 1 without units %0d; engines held at the merge %0d and %0d cycles; kills with the engines apart %0d",
+        odd_ok_steps, single_steps, lone_steps, held_cycles[0], held_cycles[1], kills_apart);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
