@@ -6,11 +6,14 @@
 // whole pipeline through a registered enable, and a two-entry buffer at the output
 // catches the chunk that was already on its way. GRU r rows also take a short side
 // path to a sigmoid of their own, so their values are ready before the n row of the
-// same cell reaches its scaling stage.
+// same cell reaches its scaling stage. The unit belongs to row engine ENGINE, and a
+// step in which that engine has no unit is reported done at once.
 module bnp_act
   import bnp_pkg::*;
   import bnp_act_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic              clk,
     input logic              rst_n,
           bnp_step_if.unit   step,
@@ -29,6 +32,8 @@ module bnp_act
 
   typedef struct packed {
     layer_type_e ltype;
+    logic proj_rows;
+    logic empty;
     fc_act_e fc_act;
     pair_t [7:0] gate_rq;
     pair_t proj_rq;
@@ -55,8 +60,11 @@ module bnp_act
   logic enable_q;
 
   // Command queue. A step finishes the cycle after its last chunk leaves, and a
-  // killed step has nothing left inside, so it is reported at once.
+  // killed step has nothing left inside, so it is reported at once. So is a step in
+  // which this engine has no unit.
   act_params_t cmd_params;
+  logic gate_units;
+  logic proj_units;
   logic [1:0] queue_valid;
   logic [1:0][TAG_W-1:0] queue_tag;
   act_params_t [1:0] queue_params;
@@ -65,9 +73,18 @@ module bnp_act
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
+  assign gate_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_GATE), ENGINE
+  );
+  assign proj_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_PROJ), ENGINE
+  );
+
   // The queue keeps the requantization pairs without their reserved bits
   always_comb begin
-    cmd_params.ltype  = step.cmd.ltype;
+    cmd_params.ltype = step.cmd.ltype;
+    cmd_params.proj_rows = proj_units;
+    cmd_params.empty = !gate_units && !proj_units;
     cmd_params.fc_act = step.cmd.fc_act;
     for (int pair = 0; pair < 8; pair++) begin
       cmd_params.gate_rq[pair] = {step.cmd.gate_rq[pair].shift, step.cmd.gate_rq[pair].mult};
@@ -106,8 +123,8 @@ module bnp_act
       finish_q <= '0;
     end else begin
       for (int entry = 0; entry < 2; entry++) begin
-        finish_q[entry] <= finish_valid && queue_valid[entry] && !queue_drop[entry] &&
-            queue_tag[entry] == finish_tag;
+        finish_q[entry] <= queue_valid[entry] && !queue_drop[entry] &&
+            (queue_params[entry].empty || (finish_valid && queue_tag[entry] == finish_tag));
       end
     end
   end
@@ -137,7 +154,7 @@ module bnp_act
   always_comb begin
     row_item = '0;
     row_item.meta = row.meta;
-    row_item.ends_step = row.meta.last && (row_cmd.ltype != LT_PLSTM || row.meta.kind == RK_PROJ);
+    row_item.ends_step = row.meta.last && (!row_cmd.proj_rows || row.meta.kind == RK_PROJ);
     x_mult = row_cmd.proj_rq.mult;
     x_shift = row_cmd.proj_rq.shift;
     h_mult = '0;

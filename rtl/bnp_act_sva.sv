@@ -1,12 +1,15 @@
 // Protocol and ordering checks of bnp_act, bound into every instance.
 module bnp_act_sva
   import bnp_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     cmd_valid,
     input logic                                     cmd_ready,
     input logic      [    TAG_W-1:0]                cmd_tag,
+    input step_cmd_t                                cmd,
     input logic                                     done_valid,
     input logic      [    TAG_W-1:0]                done_tag,
     input logic                                     kill_valid,
@@ -88,6 +91,71 @@ module bnp_act_sva
 
   a_done_in_order :
   assert property (done_valid |-> accepted_count != '0 && done_tag == accepted_tag[0]);
+
+  // Rows and chunks of this engine's units only, and within the phase's count
+  logic [STEP_TAGS-1:0][DIM_W-1:0] gate_units;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] proj_units;
+  logic [31:0] row_units;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      gate_units[cmd_tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE);
+      proj_units[cmd_tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ);
+    end
+  end
+
+  assign row_units = 32'((row_meta.kind == RK_PROJ) ? proj_units[row_meta.tag] :
+                                                      gate_units[row_meta.tag]);
+
+  a_row_own_unit :
+  assert property (row_valid |-> 32'(row_meta.index) % ENGINES == ENGINE);
+  a_row_in_phase :
+  assert property (row_valid && row_ready |-> 32'(row_meta.index) < row_units);
+  a_gate_own_unit :
+  assert property (gate_valid |-> 32'(gate_meta.index) % ENGINES == ENGINE);
+
+  // A step in which this engine has no unit is reported at most three cycles after it
+  // is the oldest one outstanding
+  logic cmd_empty;
+  logic [1:0] accepted_empty;
+  logic [2:0] head_age;
+
+  assign cmd_empty = !engine_has_units(
+      phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE), ENGINE
+  ) && !engine_has_units(
+      phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ), ENGINE
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_empty <= '0;
+      head_age <= '0;
+    end else begin
+      unique case ({
+        cmd_valid, done_valid
+      })
+        2'b10:   accepted_empty[accepted_count[0]] <= cmd_empty;
+        2'b01:   accepted_empty[0] <= accepted_empty[1];
+        2'b11: begin
+          if (accepted_count == 2'd1) begin
+            accepted_empty[0] <= cmd_empty;
+          end else begin
+            accepted_empty[0] <= accepted_empty[1];
+            accepted_empty[1] <= cmd_empty;
+          end
+        end
+        default: ;
+      endcase
+      if (done_valid || (cmd_valid && accepted_count == '0)) begin
+        head_age <= 3'd1;
+      end else if (head_age != 3'd7) begin
+        head_age <= head_age + 1'b1;
+      end
+    end
+  end
+
+  a_empty_done :
+  assert property (accepted_count != '0 && accepted_empty[0] |-> head_age <= 3'd3);
 
   // A row stays in the hold register until taken. A row of a killed step may be
   // withdrawn from its kill cycle on, but no other row takes its place in that cycle.
@@ -206,12 +274,15 @@ module bnp_act_sva
 
 endmodule
 
-bind bnp_act bnp_act_sva u_act_sva (
+bind bnp_act bnp_act_sva #(
+    .ENGINE(ENGINE)
+) u_act_sva (
     .clk(clk),
     .rst_n(rst_n),
     .cmd_valid(step.cmd_valid),
     .cmd_ready(step.cmd_ready),
     .cmd_tag(step.cmd.tag),
+    .cmd(step.cmd),
     .done_valid(step.done_valid),
     .done_tag(step.done_tag),
     .kill_valid(step.kill_valid),

@@ -4,10 +4,14 @@
 // pipeline: the new cell value, tanh of it, h and its output requantization.
 // Projection and FC rows take the same pipeline as 1.0 times their value, so every
 // column is finished in row order. Columns are assembled in two buffers, and a full
-// pair stalls the pipeline through a registered enable.
+// pair stalls the pipeline through a registered enable. The unit is the cell update of
+// row engine ENGINE, so it sees only that engine's cells and rows, and a step in which
+// the engine has no unit is reported done at once.
 module bnp_cell
   import bnp_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic              clk,
     input logic              rst_n,
           bnp_step_if.unit   step,
@@ -43,6 +47,8 @@ module bnp_cell
 
   typedef struct packed {
     layer_type_e ltype;
+    logic proj_rows;
+    logic empty;
     logic [SHIFT_W-1:0] out_shift;
     logic [MULT_W-1:0] out_mult;
   } cell_params_t;
@@ -63,6 +69,7 @@ module bnp_cell
     logic wr_out;
     logic wr_c;
     logic last;
+    logic ends_step;
     logic to_mwr;
   } item_t;
 
@@ -93,8 +100,11 @@ module bnp_cell
   logic enable_q;
 
   // Command queue. A step finishes the cycle after its last column leaves, and a
-  // killed step has nothing left inside, so it is reported at once.
+  // killed step has nothing left inside, so it is reported at once. So is a step in
+  // which this engine has no unit.
   cell_params_t cmd_params;
+  logic gate_units;
+  logic proj_units;
   logic [1:0] queue_valid;
   logic [1:0][TAG_W-1:0] queue_tag;
   cell_params_t [1:0] queue_params;
@@ -103,7 +113,16 @@ module bnp_cell
   logic finish_valid;
   logic [TAG_W-1:0] finish_tag;
 
+  assign gate_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_GATE), ENGINE
+  );
+  assign proj_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_PROJ), ENGINE
+  );
+
   assign cmd_params.ltype = step.cmd.ltype;
+  assign cmd_params.proj_rows = proj_units;
+  assign cmd_params.empty = !gate_units && !proj_units;
   assign cmd_params.out_shift = step.cmd.out_rq.shift;
   assign cmd_params.out_mult = step.cmd.out_rq.mult;
 
@@ -137,8 +156,8 @@ module bnp_cell
       finish_q <= '0;
     end else begin
       for (int entry = 0; entry < 2; entry++) begin
-        finish_q[entry] <= finish_valid && queue_valid[entry] && !queue_drop[entry] &&
-            queue_tag[entry] == finish_tag;
+        finish_q[entry] <= queue_valid[entry] && !queue_drop[entry] &&
+            (queue_params[entry].empty || (finish_valid && queue_tag[entry] == finish_tag));
       end
     end
   end
@@ -207,12 +226,15 @@ module bnp_cell
 
   logic gate_live;
   logic cstate_live;
+  logic gate_first;
   layer_type_e gate_ltype;
+  logic gate_proj_rows;
 
   assign gate_live = tag_live(gate_tag) && !(step.kill_valid && step.kill_tag == gate_tag);
   assign cstate_live = tag_live(cstate_tag) && !(step.kill_valid && step.kill_tag == cstate_tag);
-  assign gate_ltype = (queue_valid[0] && !queue_drop[0] && queue_tag[0] == gate_tag) ?
-      queue_params[0].ltype : queue_params[1].ltype;
+  assign gate_first = queue_valid[0] && !queue_drop[0] && queue_tag[0] == gate_tag;
+  assign gate_ltype = gate_first ? queue_params[0].ltype : queue_params[1].ltype;
+  assign gate_proj_rows = gate_first ? queue_params[0].proj_rows : queue_params[1].proj_rows;
 
   // Intake
   intake_e intake;
@@ -279,6 +301,8 @@ module bnp_cell
     take_item.col = gate_head.meta.index;
     take_item.chunk = gate_head.chunk;
     take_item.last = gate_head.meta.last;
+    take_item.ends_step = gate_head.meta.last &&
+        (gate_head.meta.kind == RK_PROJ || !gate_proj_rows);
     if (intake == IN_LINEAR) begin
       take_item.wr_out = 1'b1;
       take_item.wr_h   = gate_head.meta.kind == RK_PROJ;
@@ -528,7 +552,7 @@ module bnp_cell
       column_next[write_sel_q].wr_h = item_q[ST_SCALED].wr_h;
       column_next[write_sel_q].wr_out = item_q[ST_SCALED].wr_out;
       column_next[write_sel_q].wr_c = item_q[ST_SCALED].wr_c;
-      column_next[write_sel_q].last = item_q[ST_SCALED].last && !item_q[ST_SCALED].to_mwr;
+      column_next[write_sel_q].last = item_q[ST_SCALED].ends_step;
       column_next[write_sel_q].to_mwr = item_q[ST_SCALED].to_mwr;
       column_next[write_sel_q].mwr_last = item_q[ST_SCALED].last && item_q[ST_SCALED].to_mwr;
     end

@@ -1,46 +1,50 @@
 // Protocol and ordering checks of bnp_cell, bound into every instance.
 module bnp_cell_sva
   import bnp_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             cmd_valid,
-    input logic                             cmd_ready,
-    input logic [    TAG_W-1:0]             cmd_tag,
-    input logic                             done_valid,
-    input logic [    TAG_W-1:0]             done_tag,
-    input logic                             kill_valid,
-    input logic [    TAG_W-1:0]             kill_tag,
-    input logic                             gate_valid,
-    input logic                             gate_pop,
-    input logic [    TAG_W-1:0]             gate_tag,
-    input logic [    ROW_W-1:0]             gate_index,
-    input logic [  CHUNK_W-1:0]             gate_chunk,
-    input logic                             cstate_valid,
-    input logic                             cstate_pop,
-    input logic [    TAG_W-1:0]             cstate_tag,
-    input logic [    COL_W-1:0]             cstate_cell,
-    input logic [  CHUNK_W-1:0]             cstate_chunk,
-    input logic                             col_valid,
-    input logic                             col_ready,
-    input logic [    TAG_W-1:0]             col_tag,
-    input logic [    ROW_W-1:0]             col_col,
-    input logic                             col_last,
-    input logic                             col_wr_h,
-    input logic                             col_wr_out,
-    input logic                             col_wr_c,
-    input logic [  STREAMS-1:0][  W8_W-1:0] col_h,
-    input logic [  STREAMS-1:0][CELL_W-1:0] col_c,
-    input logic                             mwr_valid,
-    input logic [    TAG_W-1:0]             mwr_tag,
-    input logic                             mwr_last,
-    input logic                             take,
-    input logic                             final_take,
-    input logic                             enable,
-    input logic                             column_write,
-    input logic                             hq_used,
-    input logic [ACT_LANES-1:0]             hq_fits,
-    input logic                             write_full
+#(
+    parameter int ENGINE = 0
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cmd_valid,
+    input logic                                  cmd_ready,
+    input logic      [    TAG_W-1:0]             cmd_tag,
+    input step_cmd_t                             cmd,
+    input logic                                  done_valid,
+    input logic      [    TAG_W-1:0]             done_tag,
+    input logic                                  kill_valid,
+    input logic      [    TAG_W-1:0]             kill_tag,
+    input logic                                  gate_valid,
+    input logic                                  gate_pop,
+    input logic      [    TAG_W-1:0]             gate_tag,
+    input logic      [    ROW_W-1:0]             gate_index,
+    input logic      [  CHUNK_W-1:0]             gate_chunk,
+    input logic                                  cstate_valid,
+    input logic                                  cstate_pop,
+    input logic      [    TAG_W-1:0]             cstate_tag,
+    input logic      [    COL_W-1:0]             cstate_cell,
+    input logic      [  CHUNK_W-1:0]             cstate_chunk,
+    input logic                                  col_valid,
+    input logic                                  col_ready,
+    input logic      [    TAG_W-1:0]             col_tag,
+    input logic      [    ROW_W-1:0]             col_col,
+    input logic                                  col_last,
+    input logic                                  col_wr_h,
+    input logic                                  col_wr_out,
+    input logic                                  col_wr_c,
+    input logic      [  STREAMS-1:0][  W8_W-1:0] col_h,
+    input logic      [  STREAMS-1:0][CELL_W-1:0] col_c,
+    input logic                                  mwr_valid,
+    input logic      [    TAG_W-1:0]             mwr_tag,
+    input logic      [    COL_W-1:0]             mwr_col,
+    input logic                                  mwr_last,
+    input logic                                  take,
+    input logic                                  final_take,
+    input logic                                  enable,
+    input logic                                  column_write,
+    input logic                                  hq_used,
+    input logic      [ACT_LANES-1:0]             hq_fits,
+    input logic                                  write_full
 );
 
   default clocking @(posedge clk);
@@ -95,6 +99,86 @@ module bnp_cell_sva
 
   a_done_in_order :
   assert property (done_valid |-> accepted_count != '0 && done_tag == accepted_tag[0]);
+
+  // A step in which this engine has no unit is reported at most three cycles after it
+  // is the oldest one outstanding
+  logic cmd_empty;
+  logic [1:0] accepted_empty;
+  logic [2:0] head_age;
+
+  assign cmd_empty = !engine_has_units(
+      phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE), ENGINE
+  ) && !engine_has_units(
+      phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ), ENGINE
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_empty <= '0;
+      head_age <= '0;
+    end else begin
+      unique case ({
+        cmd_valid, done_valid
+      })
+        2'b10:   accepted_empty[accepted_count[0]] <= cmd_empty;
+        2'b01:   accepted_empty[0] <= accepted_empty[1];
+        2'b11: begin
+          if (accepted_count == 2'd1) begin
+            accepted_empty[0] <= cmd_empty;
+          end else begin
+            accepted_empty[0] <= accepted_empty[1];
+            accepted_empty[1] <= cmd_empty;
+          end
+        end
+        default: ;
+      endcase
+      if (done_valid || (cmd_valid && accepted_count == '0)) begin
+        head_age <= 3'd1;
+      end else if (head_age != 3'd7) begin
+        head_age <= head_age + 1'b1;
+      end
+    end
+  end
+
+  a_empty_done :
+  assert property (accepted_count != '0 && accepted_empty[0] |-> head_age <= 3'd3);
+
+  // Units of each step, by tag, as dealt to this engine
+  logic [STEP_TAGS-1:0] plstm;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] gate_units;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] proj_units;
+  logic col_final;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      plstm[cmd_tag] <= cmd.ltype == LT_PLSTM;
+      gate_units[cmd_tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE);
+      proj_units[cmd_tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ);
+    end
+  end
+
+  // Only this engine's cells and rows come in, and the previous values of its own cells
+  a_gate_own_unit :
+  assert property (gate_valid |-> 32'(gate_index) % ENGINES == ENGINE);
+  a_cstate_own_cell :
+  assert property (cstate_valid |-> 32'(cstate_cell) % ENGINES == ENGINE);
+
+  // Column and m_t of this engine's units. A column's last marks the engine's last unit
+  // of the step's final phase, and an m_t last its last cell.
+  assign col_final = (plstm[col_tag] && !col_wr_out) ?
+      (32'(col_col) + ENGINES >= 32'(gate_units[col_tag])) &&
+      !engine_has_units(
+      proj_units[col_tag], ENGINE
+  ) : (32'(col_col) + ENGINES >= 32'((plstm[col_tag] ? proj_units[col_tag] : gate_units[col_tag])));
+
+  a_col_own_unit :
+  assert property (col_valid |-> 32'(col_col) % ENGINES == ENGINE);
+  a_col_last :
+  assert property (col_valid |-> col_last == col_final);
+  a_mwr_own_cell :
+  assert property (mwr_valid |-> 32'(mwr_col) % ENGINES == ENGINE);
+  a_mwr_last :
+  assert property (mwr_valid |-> mwr_last == (32'(mwr_col) + ENGINES >= 32'(gate_units[mwr_tag])));
 
   // The previous cell value joined with a final gate chunk is the one of that chunk
   a_cstate_matches_gate :
@@ -157,12 +241,15 @@ module bnp_cell_sva
 
 endmodule
 
-bind bnp_cell bnp_cell_sva u_cell_sva (
+bind bnp_cell bnp_cell_sva #(
+    .ENGINE(ENGINE)
+) u_cell_sva (
     .clk(clk),
     .rst_n(rst_n),
     .cmd_valid(step.cmd_valid),
     .cmd_ready(step.cmd_ready),
     .cmd_tag(step.cmd.tag),
+    .cmd(step.cmd),
     .done_valid(step.done_valid),
     .done_tag(step.done_tag),
     .kill_valid(step.kill_valid),
@@ -189,6 +276,7 @@ bind bnp_cell bnp_cell_sva u_cell_sva (
     .col_c(col.c),
     .mwr_valid(mwr.valid),
     .mwr_tag(mwr.tag),
+    .mwr_col(mwr.col),
     .mwr_last(mwr.last),
     .take(take),
     .final_take(take && intake == IN_FINAL),

@@ -3,7 +3,8 @@
 // the sum into the input or recurrent accumulator of each stream. At the end of a row
 // the biases are added with saturation on the way into the hold register. Groups are
 // held back before the operand read whenever a finished row could find no place, so
-// nothing past the read ever has to stall.
+// nothing past the read ever has to stall. The array is row engine ENGINE and sees only
+// the groups of its own units, so a step in which it has none is done at once.
 //
 // Timing at the unit boundary: grp.ready is a flop (a skid register takes the group
 // that arrives while the issue stage waits), the operand buffer's running-step state
@@ -12,7 +13,9 @@
 // hold register and the skid rows; the issue stage sees it through the credit count.
 module bnp_mac
   import bnp_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic clk,
     input logic rst_n,
     bnp_step_if.unit step,
@@ -47,10 +50,20 @@ module bnp_mac
     logic [STREAMS-1:0][ACC_W-1:0] acc_h;
   } row_t;
 
+  // This engine's share of a step: whether its final rows are projection rows, and
+  // whether it has no unit in either phase
+  typedef struct packed {
+    logic proj_rows;
+    logic empty;
+  } share_t;
+
   // Command queue. Head and pop are read only by the bound checker, push and
   // push_index not at all.
+  share_t cmd_share;
+  logic gate_units;
+  logic proj_units;
   logic [1:0][TAG_W-1:0] entry_tag;
-  logic [1:0] entry_plstm;
+  share_t [1:0] entry_share;
   logic [1:0] valid;
   logic [1:0] dead;
   logic [1:0] finish;
@@ -149,16 +162,26 @@ module bnp_mac
         (kill_hit[1] && (entry_tag[1] == tag));
   endfunction
 
-  // Queue: the shared step queue with one payload bit, projected LSTM. A step is done
-  // the cycle after its final row is taken, or once nothing of a killed step is left.
-  // The array raises no errors of its own.
+  // This engine's units in each phase of the command
+  assign gate_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_GATE), ENGINE
+  );
+  assign proj_units = engine_has_units(
+      phase_units(step.cmd.ltype, step.cmd.cells, step.cmd.proj, PH_PROJ), ENGINE
+  );
+  assign cmd_share.proj_rows = proj_units;
+  assign cmd_share.empty = !gate_units && !proj_units;
+
+  // Queue: the shared step queue with this engine's share as payload. A step is done
+  // the cycle after its final row is taken, at once if the engine has no unit in it,
+  // or once nothing of a killed step is left. The array raises no errors of its own.
   bnp_step_queue #(
-      .payload_t(logic)
+      .payload_t(share_t)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
-      .cmd_payload(step.cmd.ltype == LT_PLSTM),
+      .cmd_payload(cmd_share),
       .finish(finish),
       .idle(~holds),
       .error_valid(2'b00),
@@ -169,7 +192,7 @@ module bnp_mac
       .pop(pop),
       .entry_valid(valid),
       .entry_tag(entry_tag),
-      .entry_payload(entry_plstm),
+      .entry_payload(entry_share),
       .entry_drop(dead),
       .kill_hit(kill_hit)
   );
@@ -387,25 +410,26 @@ module bnp_mac
     end
   end
 
-  // Done after the final row of the final phase, or once a killed step is gone
+  // Done after this engine's final row, or once a killed step is gone. The gate rows
+  // of a projected step are final only where the engine has no projection row.
   always_comb begin
     final_row = hold.meta.last;
     for (int e = 0; e < 2; e++) begin
-      if (valid[e] && (entry_tag[e] == hold.meta.tag) && entry_plstm[e] &&
+      if (valid[e] && (entry_tag[e] == hold.meta.tag) && entry_share[e].proj_rows &&
           (hold.meta.kind != RK_PROJ)) begin
         final_row = 1'b0;
       end
     end
   end
 
-  // Final row taken, one cycle later
+  // Final row taken, one cycle later. A step without a unit here finishes as a level.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finish <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        finish[e] <= row.valid && row.ready && final_row && valid[e] &&
-            (entry_tag[e] == hold.meta.tag);
+        finish[e] <= valid[e] && (entry_share[e].empty || (row.valid && row.ready && final_row &&
+            (entry_tag[e] == hold.meta.tag)));
       end
     end
   end

@@ -2,8 +2,9 @@
 module bnp_mac_sva
   import bnp_pkg::*;
 #(
+    parameter int ENGINE = 0,
     parameter int ROW_CREDITS = 2,
-    parameter int SKID_ROWS   = 1,
+    parameter int SKID_ROWS = 1,
     parameter int PIPE_STAGES = 5
 ) (
     input logic clk,
@@ -16,9 +17,12 @@ module bnp_mac_sva
     input logic bias_valid,
     input logic cmd_valid,
     input logic cmd_ready,
+    input step_cmd_t cmd,
     input logic pop,
     input logic [1:0] valid,
     input logic head,
+    input logic [1:0][TAG_W-1:0] entry_tag,
+    input wgroup_t group,
     input logic s0_fire,
     input logic s0_eor,
     input logic s0_last,
@@ -50,6 +54,52 @@ module bnp_mac_sva
   assert property (cmd_valid |-> cmd_ready);
   a_pop_valid :
   assert property (pop |-> valid[head]);
+
+  // Units of each step, by tag, as the decoder deals them to this engine
+  logic [STEP_TAGS-1:0][DIM_W-1:0] gate_units;
+  logic [STEP_TAGS-1:0][DIM_W-1:0] proj_units;
+  logic [STEP_TAGS-1:0][1:0] last_gate;
+  logic [31:0] group_units;
+  logic group_last;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_ready) begin
+      gate_units[cmd.tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE);
+      proj_units[cmd.tag] <= phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ);
+      case (cmd.ltype)
+        LT_LSTM, LT_PLSTM: last_gate[cmd.tag] <= 2'd3;
+        LT_GRU: last_gate[cmd.tag] <= 2'd2;
+        default: last_gate[cmd.tag] <= 2'd0;
+      endcase
+    end
+  end
+
+  assign group_units = 32'((group.phase == PH_PROJ) ? proj_units[group.tag] : gate_units[group.tag]);
+  assign group_last = (32'(group.row.index) + ENGINES >= group_units) &&
+      ((group.row.kind != RK_GATE) || (group.row.gate == last_gate[group.tag]));
+
+  // Every group is of one of this engine's units, so none comes for a phase in which
+  // it has no unit, and row.last marks its last row of the phase
+  a_grp_own_unit :
+  assert property (grp_valid && grp_ready |-> 32'(group.row.index) % ENGINES == ENGINE);
+  a_grp_in_phase :
+  assert property (grp_valid && grp_ready |-> 32'(group.row.index) < group_units);
+  a_grp_last :
+  assert property (grp_valid && grp_ready |-> group.row.last == group_last);
+  a_row_own_unit :
+  assert property (row_valid |-> 32'(row_meta.index) % ENGINES == ENGINE);
+
+  // A step without a unit here is reported without waiting for anything
+  logic head_empty;
+
+  assign head_empty = !engine_has_units(
+      gate_units[entry_tag[head]], ENGINE
+  ) && !engine_has_units(
+      proj_units[entry_tag[head]], ENGINE
+  );
+
+  a_empty_done :
+  assert property (valid[head] && head_empty && !pop |=> pop);
 
   // Group acceptance is the skid register's state, a flop, and the skid register
   // only fills behind a group that waits in the issue stage
@@ -106,6 +156,7 @@ module bnp_mac_sva
 endmodule
 
 bind bnp_mac bnp_mac_sva #(
+    .ENGINE     (ENGINE),
     .ROW_CREDITS(ROW_CREDITS),
     .SKID_ROWS  (SKID_ROWS),
     .PIPE_STAGES(PIPE_STAGES)
@@ -120,9 +171,12 @@ bind bnp_mac bnp_mac_sva #(
     .bias_valid(bias_valid),
     .cmd_valid(step.cmd_valid),
     .cmd_ready(step.cmd_ready),
+    .cmd(step.cmd),
     .pop(pop),
     .valid(valid),
     .head(head),
+    .entry_tag(entry_tag),
+    .group(grp.group),
     .s0_fire(s0_fire),
     .s0_eor(s0.eor),
     .s0_last(s0.row.last),

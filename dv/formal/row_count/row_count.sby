@@ -1,6 +1,7 @@
 # The proof is cut in two at the weight group interface (bnp_wgrp_if). Task wdec proves
-# that bnp_wdec keeps the rules of row_count_groups.sv for every group the MAC array
-# takes, whatever its ready does. The mac tasks assume exactly those rules, through the
+# that bnp_wdec keeps the rules of row_count_groups.sv on each engine's group stream for
+# every group the engine's MAC array takes, whatever its ready does. Task wdec_bmc checks
+# the same properties to a bounded depth, which is no proof. The mac tasks assume exactly those rules, through the
 # same module, and check the row counts and row order of bnp_mac. Neither half assumes
 # anything of the other unit beyond these rules, and each has its own invariants. The
 # cover tasks show that both halves reach a step reported OK.
@@ -9,7 +10,9 @@
 # property (row_count_rows.sv), and each mac_<part> task one part of the harness
 # invariants (PART in row_count_mac_top.sv). Every task assumes the harness parts it
 # does not assert as they stood a cycle earlier, so the MAC array half is proved only
-# when all nine pass. The cover task runs with the assumptions of task mac.
+# when all nine pass. The cover task runs with the assumptions of task mac. The mac
+# tasks prove the array as row engine 0, and the mac_engine1 tasks the same again as
+# row engine 1, which has no unit of a phase with a single one.
 [tasks]
 wdec prove
 mac prove
@@ -21,29 +24,47 @@ mac_row_chain prove mac lemma
 mac_group_chain prove mac lemma
 mac_stages prove mac lemma
 mac_pipe prove mac lemma
+mac_engine1 prove mac
+mac_engine1_queue prove mac lemma
+mac_engine1_slots prove mac lemma
+mac_engine1_final prove mac lemma
+mac_engine1_runs prove mac lemma
+mac_engine1_row_chain prove mac lemma
+mac_engine1_group_chain prove mac lemma
+mac_engine1_stages prove mac lemma
+mac_engine1_pipe prove mac lemma
+wdec_bmc bmc wdec
 wdec_cover cover wdec
 mac_cover cover mac
+mac_engine1_cover cover mac
 
 [options]
 prove: mode prove
 prove: depth 1
 cover: mode cover
+bmc: mode bmc
+wdec_bmc: depth 16
 mac_cover: depth 16
-# The decoder registers its beat inputs, so its first projection row ends a cycle later.
-wdec_cover: depth 18
+mac_engine1_cover: depth 16
+# The decoder registers its beat inputs and passes groups through its group queues, so
+# its first projection row ends a few cycles later than the array's.
+wdec_cover: depth 24
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
+wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_ram_1r1w.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec_queue.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
 wdec: prep -top row_count_wdec_top
 --pycode-begin--
-# PART follows row_count_pkg.sv, and the cover task takes part 1 with task mac.
+# PART follows row_count_pkg.sv, and the cover tasks take part 1 with task mac.
 parts = ["mac", "mac_queue", "mac_slots", "mac_final", "mac_runs", "mac_row_chain",
          "mac_group_chain", "mac_stages", "mac_pipe"]
-part = parts.index(task) + 1 if task in parts else 1
-output("mac: read_slang -D BNP_FORMAL -G PART=%d --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv" % part)
+name = task or ""
+engine = 1 if name.startswith("mac_engine1") else 0
+base = name.replace("mac_engine1", "mac")
+part = parts.index(base) + 1 if base in parts else 1
+output("mac: read_slang -D BNP_FORMAL -G PART=%d -G ENGINE=%d --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv" % (part, engine))
 --pycode-end--
 mac: prep -top row_count_mac_top
 flatten
@@ -53,7 +74,7 @@ flatten
 # sums.
 wdec: cutpoint row_count_wdec_top/c:u_wdec.u_wgt_req.* row_count_wdec_top/c:u_wdec.u_bias_req.*
 wdec: cutpoint row_count_wdec_top/c:u_wdec.g_bank* row_count_wdec_top/c:u_wdec.u_bias_ram.*
-wdec: cutpoint row_count_wdec_top/w:u_wdec.u_unpack.chk_error
+wdec: cutpoint row_count_wdec_top/w:u_wdec.u_unpack.chk_bad
 # The MAC array's sums, biases, weights and offsets are free, so only the valid, row
 # end, tag and count logic of the array is left in the mac cone.
 mac: cutpoint row_count_mac_top/c:*u_mac.g_stream* row_count_mac_top/c:*u_mac.read_weight*
@@ -76,10 +97,12 @@ opt_clean
 ../../../rtl/bnp_opread_if.sv
 ../../../rtl/bnp_row_if.sv
 ../../../rtl/bnp_ram_1p.sv
+../../../rtl/bnp_ram_1r1w.sv
 ../../../rtl/bnp_step_queue.sv
 ../../../rtl/bnp_wdec_pkg.sv
 ../../../rtl/bnp_wdec_req.sv
 ../../../rtl/bnp_wdec_unpack.sv
+../../../rtl/bnp_wdec_queue.sv
 ../../../rtl/bnp_wdec.sv
 ../../../rtl/bnp_mac_tree.sv
 ../../../rtl/bnp_mac_stream.sv

@@ -63,7 +63,7 @@ module row_count_env
 
       // Layer rules
       assume (cmd.in_width != '0 && lanes_multiple(cmd.in_width));
-      assume (cmd.cells != '0 && lanes_multiple(cmd.cells));
+      assume (cmd.cells != '0);
       assume (32'(rows_needed) <= MAX_ROWS);
       assume (32'(cmd.gate_rows) == 32'(rows_needed));
       assume (32'(in_rec) <= MAX_COLS);
@@ -73,7 +73,7 @@ module row_count_env
       if (cmd.ltype == LT_PLSTM) begin
         assume (cmd.rec_width == cmd.proj);
         assume (32'(cmd.cells) <= MAX_COLS);
-        assume (cmd.proj != '0 && lanes_multiple(cmd.proj) && 32'(cmd.proj) <= MAX_ROWS);
+        assume (cmd.proj != '0 && 32'(cmd.proj) <= MAX_ROWS);
         assume (cmd.k_p != '0 && lanes_multiple(cmd.k_p) && cmd.k_p <= cmd.cells);
       end else begin
         assume (cmd.proj == '0 && cmd.k_p == '0);

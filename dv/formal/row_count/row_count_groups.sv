@@ -1,11 +1,14 @@
-// Rules of the weight group stream between the weight decoder and the MAC array. The
-// decoder proof asserts them (ASSUME_RULES = 0) and the MAC array proof assumes them
-// (ASSUME_RULES = 1), so both halves check the same rules in the same module.
+// Rules of the weight group stream between the weight decoder and the MAC array of row
+// engine ENGINE, which gets the rows of its own units only. A step without a unit on
+// the engine counts as taken in full at its command. The decoder proof asserts the
+// rules (ASSUME_RULES = 0) and the MAC array proof assumes them (ASSUME_RULES = 1), so
+// both halves check the same rules in the same module.
 module row_count_groups
   import bnp_pkg::*;
   import row_count_pkg::*;
 #(
-    parameter bit ASSUME_RULES = 1'b0
+    parameter bit ASSUME_RULES = 1'b0,
+    parameter int ENGINE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -67,11 +70,11 @@ module row_count_groups
 
       // A run left open by a stopped step ends when its tag is reused
       if (cmd_valid) begin
-        fields[cmd.tag] <= fields_of(cmd);
-        open[cmd.tag] <= 1'b1;
-        final_taken[cmd.tag] <= 1'b0;
+        fields[cmd.tag] <= fields_of(cmd, ENGINE);
+        open[cmd.tag] <= !empty_of(fields_of(cmd, ENGINE));
+        final_taken[cmd.tag] <= empty_of(fields_of(cmd, ENGINE));
         row_open[cmd.tag] <= 1'b0;
-        next_meta[cmd.tag] <= first_row(cmd.tag, fields_of(cmd), 1'b0);
+        next_meta[cmd.tag] <= first_row(cmd.tag, fields_of(cmd, ENGINE), 1'b0);
         if (cmd.tag == (take ? tag : last_tag)) begin
           last_open <= 1'b0;
         end

@@ -1,11 +1,12 @@
-// MAC array half of the row count proof: bnp_mac alone, with free step commands, kills,
-// operand buffer state and row acceptance, and a group stream held to the rules that
-// the decoder half proves
+// MAC array half of the row count proof: bnp_mac as row engine ENGINE alone, with free
+// step commands, kills, operand buffer state and row acceptance, and a group stream held
+// to the rules that the decoder half proves
 module row_count_mac_top
   import bnp_pkg::*;
   import row_count_pkg::*;
 #(
-    parameter int PART = PART_ALL
+    parameter int PART = PART_ALL,
+    parameter int ENGINE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +63,9 @@ module row_count_mac_top
   assign rd.proj_half = proj_half;
   assign row.ready = row_ready;
 
-  bnp_mac u_mac (
+  bnp_mac #(
+      .ENGINE(ENGINE)
+  ) u_mac (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
@@ -87,7 +90,8 @@ module row_count_mac_top
   );
 
   row_count_groups #(
-      .ASSUME_RULES(1'b1)
+      .ASSUME_RULES(1'b1),
+      .ENGINE      (ENGINE)
   ) u_groups (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -100,7 +104,9 @@ module row_count_mac_top
       .group     (grp.group)
   );
 
-  row_count_rows u_rows (
+  row_count_rows #(
+      .ENGINE(ENGINE)
+  ) u_rows (
       .clk        (clk),
       .rst_n      (rst_n),
       .cmd_valid  (cmd_valid),
@@ -120,11 +126,22 @@ module row_count_mac_top
   );
 
   // The proof is not vacuous: a step is reported OK after its rows, and a row of a
-  // step leaves while a killed one drains
+  // step leaves while a killed one drains. On engine 1 a step without a unit there is
+  // reported OK as well.
   always_comb begin
     if (rst_n) begin
-      c_done_ok : cover (step.done_valid && (step.done_status == ST_OK));
+      c_done_ok : cover (step.done_valid && (step.done_status == ST_OK) &&
+                         !empty_of(u_groups.fields[step.done_tag]));
       c_row_past_kill : cover (row.valid && row.ready && (u_mac.dead != '0));
+    end
+  end
+
+  if (ENGINE > 0) begin : g_empty_cover
+    always_comb begin
+      if (rst_n) begin
+        c_done_empty : cover (step.done_valid && (step.done_status == ST_OK) &&
+                              empty_of(u_groups.fields[step.done_tag]));
+      end
     end
   end
 
@@ -188,7 +205,8 @@ module row_count_mac_top
   logic [1:0] valid;
   logic [1:0][TAG_W-1:0] entry_tag;
   logic [1:0] dead;
-  logic [1:0] plstm;
+  logic [1:0] proj_rows;
+  logic [1:0] empty;
   logic [1:0] finished;
   logic [1:0] finish;
   logic [1:0] failed;
@@ -216,7 +234,8 @@ module row_count_mac_top
   assign valid = u_mac.valid;
   assign entry_tag = u_mac.entry_tag;
   assign dead = u_mac.dead;
-  assign plstm = u_mac.entry_plstm;
+  assign proj_rows = {u_mac.entry_share[1].proj_rows, u_mac.entry_share[0].proj_rows};
+  assign empty = {u_mac.entry_share[1].empty, u_mac.entry_share[0].empty};
   assign finished = u_mac.u_queue.finished;
   assign finish = u_mac.finish;
   assign failed = u_mac.u_queue.failed;
@@ -382,7 +401,11 @@ module row_count_mac_top
             `ROW_COUNT_INV(PART_QUEUE, row_ok(fields[entry_tag[e]], next_meta[entry_tag[e]]) &&
                                        (next_meta[entry_tag[e]].tag == entry_tag[e]))
           end
-          `ROW_COUNT_INV(PART_QUEUE, plstm[e] == (fields[entry_tag[e]].ltype == LT_PLSTM))
+          `ROW_COUNT_INV(PART_QUEUE, proj_rows[e] == has_proj(fields[entry_tag[e]]))
+          `ROW_COUNT_INV(PART_QUEUE, empty[e] == empty_of(fields[entry_tag[e]]))
+          if (empty[e]) begin
+            `ROW_COUNT_INV(PART_QUEUE, u_rows.out_done[entry_tag[e]] && final_taken[entry_tag[e]])
+          end
           `ROW_COUNT_INV(PART_QUEUE, open[entry_tag[e]] == !(dead[e] || final_taken[entry_tag[e]]))
           if (finished[e] || finish[e]) begin
             `ROW_COUNT_INV(PART_QUEUE, u_rows.out_done[entry_tag[e]])
@@ -495,8 +518,8 @@ module row_count_mac_top
         end
       end
       if (cmd_valid) begin
-        acc_next[cmd.tag] <= first_row(cmd.tag, fields_of(cmd), 1'b0);
-        acc_done[cmd.tag] <= 1'b0;
+        acc_next[cmd.tag] <= first_row(cmd.tag, fields_of(cmd, ENGINE), 1'b0);
+        acc_done[cmd.tag] <= empty_of(fields_of(cmd, ENGINE));
       end
     end
   end

@@ -1,4 +1,5 @@
-// Step fields kept by tag in the row count proofs, and the row sequence they give
+// Step fields kept by tag in the row count proofs, and the row sequence they give to
+// one row engine: units u with u mod ENGINES = engine, in order
 package row_count_pkg;
   import bnp_pkg::*;
 
@@ -9,9 +10,10 @@ package row_count_pkg;
     logic [ROW_W-1:0] gate_rows;
     logic [ROW_W-1:0] proj_rows;
     logic [ROW_W-1:0] cells;
+    logic [ENGINE_W-1:0] engine;
   } fields_t;
 
-  function automatic fields_t fields_of(input step_cmd_t cmd);
+  function automatic fields_t fields_of(input step_cmd_t cmd, input int engine = 0);
     fields_t result;
     result.ltype = cmd.ltype;
     result.gate_groups = (cmd.k_x + cmd.k_h) >> LANE_W;
@@ -19,7 +21,34 @@ package row_count_pkg;
     result.gate_rows = cmd.gate_rows;
     result.proj_rows = ROW_W'(cmd.proj);
     result.cells = ROW_W'(cmd.cells);
+    result.engine = ENGINE_W'(engine);
     return result;
+  endfunction
+
+  // The engine has a unit of a count, and a unit is the engine's last of it
+  function automatic logic has_unit(input fields_t fields, input logic [ROW_W-1:0] count);
+    return count > ROW_W'(fields.engine);
+  endfunction
+
+  function automatic logic last_unit(input logic [ROW_W-1:0] index, input logic [ROW_W-1:0] count);
+    return (ROW_W + 1)'(index) + (ROW_W + 1)'(ENGINES) >= (ROW_W + 1)'(count);
+  endfunction
+
+  function automatic logic has_gate(input fields_t fields);
+    return has_unit(fields, fields.cells);
+  endfunction
+
+  function automatic logic has_proj(input fields_t fields);
+    return (fields.ltype == LT_PLSTM) && has_unit(fields, fields.proj_rows);
+  endfunction
+
+  // No unit of the step on this engine
+  function automatic logic empty_of(input fields_t fields);
+    return !has_gate(fields) && !has_proj(fields);
+  endfunction
+
+  function automatic logic own_unit(input fields_t fields, input logic [ROW_W-1:0] index);
+    return (32'(index) % ENGINES) == 32'(fields.engine);
   endfunction
 
   function automatic logic [1:0] last_gate_of(input layer_type_e ltype);
@@ -41,25 +70,26 @@ package row_count_pkg;
   function automatic logic last_of(input fields_t fields, input row_meta_t meta);
     case (meta.kind)
       RK_GATE:
-      return (meta.index == fields.cells - 1'b1) && (meta.gate == last_gate_of(fields.ltype));
-      RK_FC: return meta.index == fields.gate_rows - 1'b1;
-      default: return meta.index == fields.proj_rows - 1'b1;
+      return last_unit(meta.index, fields.cells) && (meta.gate == last_gate_of(fields.ltype));
+      RK_FC: return last_unit(meta.index, fields.gate_rows);
+      default: return last_unit(meta.index, fields.proj_rows);
     endcase
   endfunction
 
-  // The last row of the last matrix of a step
+  // The engine's last row of the last matrix of a step in which it has rows
   function automatic logic final_of(input fields_t fields, input row_meta_t meta);
-    return meta.last && ((meta.kind == RK_PROJ) || (fields.ltype != LT_PLSTM));
+    return meta.last && ((meta.kind == RK_PROJ) || !has_proj(fields));
   endfunction
 
   function automatic row_meta_t first_row(input logic [TAG_W-1:0] tag, input fields_t fields,
                                           input logic proj);
     row_meta_t result;
-    result.tag   = tag;
-    result.gate  = '0;
-    result.index = '0;
-    result.kind  = proj ? RK_PROJ : ((fields.ltype == LT_FC) ? RK_FC : RK_GATE);
-    result.last  = last_of(fields, result);
+    result.tag = tag;
+    result.gate = '0;
+    result.index = ROW_W'(fields.engine);
+    result.kind = (proj || !has_gate(fields)) ?
+        RK_PROJ : ((fields.ltype == LT_FC) ? RK_FC : RK_GATE);
+    result.last = last_of(fields, result);
     return result;
   endfunction
 
@@ -69,12 +99,12 @@ package row_count_pkg;
     if (meta.last) begin
       result.kind  = RK_PROJ;
       result.gate  = '0;
-      result.index = '0;
+      result.index = ROW_W'(fields.engine);
     end else if ((meta.kind == RK_GATE) && (meta.gate != last_gate_of(fields.ltype))) begin
       result.gate = meta.gate + 1'b1;
     end else begin
       result.gate  = '0;
-      result.index = meta.index + 1'b1;
+      result.index = meta.index + ROW_W'(ENGINES);
     end
     result.last = last_of(fields, result);
     return result;
@@ -86,17 +116,23 @@ package row_count_pkg;
       RK_GATE:
       return (fields.ltype != LT_FC) && (meta.gate <= last_gate_of(
           fields.ltype
-      )) && (meta.index < fields.cells) && (meta.last == last_of(
+      )) && (meta.index < fields.cells) && own_unit(
+          fields, meta.index
+      ) && (meta.last == last_of(
           fields, meta
       ));
       RK_FC:
       return (fields.ltype == LT_FC) && (meta.gate == '0) && (meta.index < fields.gate_rows) &&
-          (meta.last == last_of(
+          own_unit(
+          fields, meta.index
+      ) && (meta.last == last_of(
           fields, meta
       ));
       RK_PROJ:
       return (fields.ltype == LT_PLSTM) && (meta.gate == '0) && (meta.index < fields.proj_rows) &&
-          (meta.last == last_of(
+          own_unit(
+          fields, meta.index
+      ) && (meta.last == last_of(
           fields, meta
       ));
       default: return 1'b0;

@@ -4,7 +4,9 @@
 module row_count_rows
   import bnp_pkg::*;
   import row_count_pkg::*;
-(
+#(
+    parameter int ENGINE = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -86,8 +88,8 @@ module row_count_rows
         end
       end
       if (cmd_valid) begin
-        out_next[cmd.tag] <= first_row(cmd.tag, fields_of(cmd), 1'b0);
-        out_done[cmd.tag] <= 1'b0;
+        out_next[cmd.tag] <= first_row(cmd.tag, fields_of(cmd, ENGINE), 1'b0);
+        out_done[cmd.tag] <= empty_of(fields_of(cmd, ENGINE));
       end
     end
   end

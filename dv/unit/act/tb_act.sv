@@ -1,10 +1,13 @@
 // Random steps of every layer type through bnp_act, checked chunk by chunk against a
 // model of the arithmetic written from the specification. The testbench plays the
 // scheduler (commands, kills) and the MAC (rows held until taken), throttles gate
-// with random back-pressure and resets the unit once in mid-traffic.
+// with random back-pressure and resets the unit once in mid-traffic. The unit is row
+// engine ENGINE and gets the rows of the units u with u mod 2 = ENGINE.
 module tb_act;
   import bnp_pkg::*;
   import bnp_arith_pkg::*;
+
+  parameter int ENGINE = 0;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CELLS = 5;
@@ -19,6 +22,8 @@ module tb_act;
     requant_t proj_rq;
     requant_t out_rq;
     int scale;
+    int cells;
+    int proj;
   } cmd_t;
 
   typedef struct {
@@ -41,7 +46,9 @@ module tb_act;
   bnp_row_if row ();
   bnp_gate_if gate ();
 
-  bnp_act u_dut (
+  bnp_act #(
+      .ENGINE(ENGINE)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
@@ -98,6 +105,10 @@ module tb_act;
   int stalls = 0;
   int kills = 0;
   int ignored_kills = 0;
+  int empty_steps = 0;
+  int empty_killed = 0;
+  bit empty_pending = 0;
+  logic [TAG_W-1:0] empty_pending_tag;
 
   function automatic longint model_value(cmd_t cmd, row_meta_t meta, int stream,
                                          longint sx, longint sh);
@@ -182,42 +193,47 @@ module tb_act;
       cmd.out_rq.mult = 16'($urandom_range(1 << 15, (1 << 16) - 1));
       cmd.out_rq.shift = 6'($urandom_range(16, 26));
     end
+    // One unit often, so that engine 1 has none of a phase
+    cmd.cells = $urandom_range(0, 3) == 0 ? 1 : $urandom_range(1, MAX_CELLS);
+    cmd.proj = cmd.ltype != LT_PLSTM ? 0 : $urandom_range(0, 2) == 0 ? 1 : $urandom_range(1, MAX_PROJ);
     return cmd;
   endfunction
 
+  // This engine's units of a step: u = ENGINE, ENGINE + 2 and so on, row.index the
+  // global unit and row.last on the engine's own last row of each phase
+  function automatic bit step_empty(cmd_t cmd);
+    return cmd.cells <= ENGINE && cmd.proj <= ENGINE;
+  endfunction
+
   function automatic void queue_rows(cmd_t cmd);
-    int cells = $urandom_range(1, MAX_CELLS);
     int gates = cmd.ltype == LT_GRU ? 3 : 4;
     row_meta_t meta;
     meta.tag = cmd.tag;
     if (cmd.ltype == LT_FC) begin
-      for (int index = 0; index < cells; index++) begin
+      for (int index = ENGINE; index < cmd.cells; index += ENGINES) begin
         meta.kind = RK_FC;
         meta.gate = '0;
         meta.index = ROW_W'(index);
-        meta.last = index == cells - 1;
+        meta.last = index + ENGINES >= cmd.cells;
         mac_rows.push_back(meta);
       end
       return;
     end
-    for (int cell_index = 0; cell_index < cells; cell_index++) begin
+    for (int cell_index = ENGINE; cell_index < cmd.cells; cell_index += ENGINES) begin
       for (int gate_index = 0; gate_index < gates; gate_index++) begin
         meta.kind = RK_GATE;
         meta.gate = 2'(gate_index);
         meta.index = ROW_W'(cell_index);
-        meta.last = cell_index == cells - 1 && gate_index == gates - 1;
+        meta.last = cell_index + ENGINES >= cmd.cells && gate_index == gates - 1;
         mac_rows.push_back(meta);
       end
     end
-    if (cmd.ltype == LT_PLSTM) begin
-      int rows = $urandom_range(1, MAX_PROJ);
-      for (int index = 0; index < rows; index++) begin
-        meta.kind = RK_PROJ;
-        meta.gate = '0;
-        meta.index = ROW_W'(index);
-        meta.last = index == rows - 1;
-        mac_rows.push_back(meta);
-      end
+    for (int index = ENGINE; index < cmd.proj; index += ENGINES) begin
+      meta.kind = RK_PROJ;
+      meta.gate = '0;
+      meta.index = ROW_W'(index);
+      meta.last = index + ENGINES >= cmd.proj;
+      mac_rows.push_back(meta);
     end
   endfunction
 
@@ -373,7 +389,19 @@ module tb_act;
       kill_before_tag = kill_sent_tag;
       kill_sent = 1'b0;
       withdrawn = 1'b0;
-      if ($urandom_range(0, 999) < kill_permille && outstanding.size() != 0) begin
+      if (empty_pending) begin
+        // A step without a unit here, killed in the cycle after its command
+        foreach (outstanding[index]) begin
+          if (outstanding[index].tag == empty_pending_tag) outstanding[index].killed = 1'b1;
+        end
+        step.kill_valid <= 1'b1;
+        step.kill_tag <= empty_pending_tag;
+        kill_sent = 1'b1;
+        kill_sent_tag = empty_pending_tag;
+        empty_pending = 1'b0;
+        empty_killed++;
+        kills++;
+      end else if ($urandom_range(0, 999) < kill_permille && outstanding.size() != 0) begin
         automatic int victim = $urandom_range(0, outstanding.size() - 1);
         if (!outstanding[victim].killed) begin
           step.kill_valid <= 1'b1;
@@ -424,10 +452,28 @@ module tb_act;
         for (int pair = 0; pair < 8; pair++) step.cmd.gate_rq[pair] <= cmd_by_tag[tag].gate_rq[pair];
         step.cmd.proj_rq <= cmd_by_tag[tag].proj_rq;
         step.cmd.out_rq <= cmd_by_tag[tag].out_rq;
-        step.cmd.cells <= DIM_W'($urandom);
+        step.cmd.cells <= DIM_W'(cmd_by_tag[tag].cells);
+        step.cmd.proj <= DIM_W'(cmd_by_tag[tag].proj);
         outstanding.push_back('{tag: tag, killed: 1'b0});
         queue_rows(cmd_by_tag[tag]);
         issued++;
+        // Now and then a step without a unit here is killed in its command cycle or the
+        // next one, before it can be reported
+        if (step_empty(cmd_by_tag[tag])) begin
+          empty_steps++;
+          if (!kill_sent && $urandom_range(0, 3) == 0) begin
+            step.kill_valid <= 1'b1;
+            step.kill_tag <= tag;
+            kill_sent = 1'b1;
+            kill_sent_tag = tag;
+            outstanding[outstanding.size()-1].killed = 1'b1;
+            empty_killed++;
+            kills++;
+          end else if ($urandom_range(0, 2) == 0) begin
+            empty_pending = 1'b1;
+            empty_pending_tag = tag;
+          end
+        end
         if (recent_done_valid && recent_done_tag == tag) recent_done_valid = 1'b0;
       end
 
@@ -448,6 +494,7 @@ module tb_act;
         shown_dropped = 1'b0;
         withdraw_due = 1'b0;
         recent_done_valid = 1'b0;
+        empty_pending = 1'b0;
       end
     end
   end
@@ -498,6 +545,11 @@ module tb_act;
       if (late_withdrawals == 0) fail("no killed row was withdrawn after its kill cycle");
     end
     if (timed_rows == 0) fail("no row was timed at full rate");
+    $display("engine %0d: %0d steps without a unit here, %0d of them killed early", ENGINE,
+             empty_steps, empty_killed);
+    if (ENGINE > 0 && (empty_steps == 0 || empty_killed == 0)) begin
+      fail("no step without a unit here, or none killed");
+    end
     $display("mid-range sigmoid %0d, tanh %0d, GRU n rows %0d, kills %0d, ignored kills %0d",
              mid_sigmoid, mid_tanh, gru_n_rows, kills, ignored_kills);
     if (expected.size() != 0) fail($sformatf("%0d chunks never arrived", expected.size()));

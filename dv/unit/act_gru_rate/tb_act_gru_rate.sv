@@ -1,6 +1,7 @@
 // One GRU layer of four-group rows through bnp_act, fed as fast as the MAC array
 // finishes them. The array model issues one group per cycle and stalls while a
-// finished row finds the hold register full. The layer must take no more than its
+// finished row finds the hold register full. The unit is engine 0 of a layer of
+// 2 * CELLS cells, so it gets every other cell. The layer must take no more than its
 // array cycles plus the unit's pipeline depth, and every chunk must match the model.
 module tb_act_gru_rate;
   import bnp_pkg::*;
@@ -81,7 +82,7 @@ module tb_act_gru_rate;
     meta.tag = TAG;
     meta.kind = RK_GATE;
     meta.gate = 2'(rows_sent % GATES);
-    meta.index = ROW_W'(rows_sent / GATES);
+    meta.index = ROW_W'(ENGINES * (rows_sent / GATES));
     meta.last = rows_sent == ROWS - 1;
     item.meta = meta;
     for (int chunk = 0; chunk < ACT_CHUNKS; chunk++) begin
@@ -189,6 +190,7 @@ module tb_act_gru_rate;
     wait (step.cmd_ready);
     step.cmd.tag = TAG;
     step.cmd.ltype = LT_GRU;
+    step.cmd.cells = DIM_W'(ENGINES * CELLS);
     for (int pair = 0; pair < 8; pair++) step.cmd.gate_rq[pair] = gate_rq[pair];
     send_command = 1'b1;
 

@@ -74,6 +74,7 @@ module tb_act_kill_next;
     cmd = '0;
     cmd.tag = tag;
     cmd.ltype = LT_FC;
+    cmd.cells = DIM_W'(1);
     cmd.fc_act = FA_NONE;
     cmd.gate_rq[0].mult = MULT_W'(1);
     while (!step.cmd_ready) @(posedge clk);

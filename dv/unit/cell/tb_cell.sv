@@ -2,10 +2,13 @@
 // m_t by m_t against a model of the cell arithmetic written from the specification.
 // The testbench plays the scheduler, the activation unit (gate chunks), the state
 // manager (previous cell values, column sink with back-pressure) and the operand
-// buffer (m_t), kills steps and resets the unit once in mid-traffic.
+// buffer (m_t), kills steps and resets the unit once in mid-traffic. The unit is the
+// cell update of row engine ENGINE and gets the units u with u mod 2 = ENGINE.
 module tb_cell;
   import bnp_pkg::*;
   import bnp_arith_pkg::*;
+
+  parameter int ENGINE = 0;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CELLS = 5;
@@ -59,7 +62,9 @@ module tb_cell;
   bnp_col_if col ();
   bnp_mwr_if mwr ();
 
-  bnp_cell u_dut (
+  bnp_cell #(
+      .ENGINE(ENGINE)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
@@ -113,6 +118,11 @@ module tb_cell;
   int stalls = 0;
   int kills = 0;
   int ignored_kills = 0;
+  int empty_steps = 0;
+  int empty_killed = 0;
+  int mt_last_columns = 0;
+  bit empty_pending = 0;
+  logic [TAG_W-1:0] empty_pending_tag;
 
   // Stimulus
   function automatic longint random_sigmoid();
@@ -152,11 +162,18 @@ module tb_cell;
     return pair;
   endfunction
 
-  // Build a whole step: the gate chunks and cell values it will be fed, and the
-  // columns and m_t it must produce
-  function automatic void build_step(logic [TAG_W-1:0] tag, layer_type_e ltype, requant_t out_rq);
-    int cells = $urandom_range(1, MAX_CELLS);
-    int rows = $urandom_range(1, MAX_ROWS);
+  // Unit counts, one often so that engine 1 has none of a phase
+  function automatic int random_units(int most);
+    return $urandom_range(0, 3) == 0 ? 1 : $urandom_range(1, most);
+  endfunction
+
+  // Build this engine's share of a step: the gate chunks and cell values it will be
+  // fed, and the columns and m_t it must produce. Units u = ENGINE, ENGINE + 2 and so
+  // on keep their global index. An m_t column is the step's last column here when the
+  // engine has no projection row.
+  function automatic void build_step(logic [TAG_W-1:0] tag, layer_type_e ltype, requant_t out_rq,
+                                     int cells, int rows);
+    bit proj_here = ltype == LT_PLSTM && rows > ENGINE;
     gate_chunk_t item;
     cstate_chunk_t previous;
     column_t column;
@@ -171,7 +188,7 @@ module tb_cell;
     mt.tag = tag;
 
     if (ltype != LT_FC) begin
-      for (int cell_index = 0; cell_index < cells; cell_index++) begin
+      for (int cell_index = ENGINE; cell_index < cells; cell_index += ENGINES) begin
         int gate_rows = ltype == LT_GRU ? 3 : 4;
         for (int stream = 0; stream < STREAMS; stream++) begin
           prev_value[stream] = random_cell();
@@ -193,7 +210,7 @@ module tb_cell;
           item.meta.kind = RK_GATE;
           item.meta.gate = 2'(gate_index);
           item.meta.index = ROW_W'(cell_index);
-          item.meta.last = cell_index == cells - 1 && gate_index == gate_rows - 1;
+          item.meta.last = cell_index + ENGINES >= cells && gate_index == gate_rows - 1;
           for (int chunk = 0; chunk < ACT_CHUNKS; chunk++) begin
             item.chunk = chunk;
             for (int lane = 0; lane < ACT_LANES; lane++) begin
@@ -226,15 +243,16 @@ module tb_cell;
         if (ltype == LT_PLSTM) begin
           column.wr_h = 1'b0;
           column.wr_out = 1'b0;
-          column.last = 1'b0;
           mt.col = cell_index;
-          mt.last = cell_index == cells - 1;
+          mt.last = cell_index + ENGINES >= cells;
+          column.last = mt.last && !proj_here;
+          if (column.last) mt_last_columns++;
           mt.data = column.h;
           expected_mt.push_back(mt);
         end else begin
           column.wr_h = 1'b1;
           column.wr_out = 1'b1;
-          column.last = cell_index == cells - 1;
+          column.last = cell_index + ENGINES >= cells;
         end
         expected_col.push_back(column);
       end
@@ -242,11 +260,11 @@ module tb_cell;
 
     // Projection and FC rows arrive as final INT8 values
     if (ltype == LT_PLSTM || ltype == LT_FC) begin
-      for (int index = 0; index < rows; index++) begin
+      for (int index = ENGINE; index < rows; index += ENGINES) begin
         item.meta.kind = ltype == LT_FC ? RK_FC : RK_PROJ;
         item.meta.gate = '0;
         item.meta.index = ROW_W'(index);
-        item.meta.last = index == rows - 1;
+        item.meta.last = index + ENGINES >= rows;
         for (int chunk = 0; chunk < ACT_CHUNKS; chunk++) begin
           item.chunk = chunk;
           for (int lane = 0; lane < ACT_LANES; lane++) begin
@@ -260,7 +278,7 @@ module tb_cell;
         column.wr_h = ltype == LT_PLSTM;
         column.wr_out = 1'b1;
         column.wr_c = 1'b0;
-        column.last = index == rows - 1;
+        column.last = index + ENGINES >= rows;
         expected_col.push_back(column);
       end
     end
@@ -421,7 +439,19 @@ module tb_cell;
       kill_before = kill_sent;
       kill_before_tag = kill_sent_tag;
       kill_sent = 1'b0;
-      if ($urandom_range(0, 999) < kill_permille && outstanding.size() != 0) begin
+      if (empty_pending) begin
+        // A step without a unit here, killed in the cycle after its command
+        foreach (outstanding[index]) begin
+          if (outstanding[index].tag == empty_pending_tag) outstanding[index].killed = 1'b1;
+        end
+        step.kill_valid <= 1'b1;
+        step.kill_tag <= empty_pending_tag;
+        kill_sent = 1'b1;
+        kill_sent_tag = empty_pending_tag;
+        empty_pending = 1'b0;
+        empty_killed++;
+        kills++;
+      end else if ($urandom_range(0, 999) < kill_permille && outstanding.size() != 0) begin
         automatic int victim = $urandom_range(0, outstanding.size() - 1);
         if (!outstanding[victim].killed) begin
           step.kill_valid <= 1'b1;
@@ -482,6 +512,10 @@ module tb_cell;
         automatic logic [TAG_W-1:0] tag;
         automatic layer_type_e ltype = layer_type_e'($urandom_range(0, 3));
         automatic requant_t out_rq = random_out_rq(ltype);
+        // FC rows are its cells; a projected LSTM has cells and projection rows
+        automatic int rows = random_units(MAX_ROWS);
+        automatic int cells = ltype == LT_FC ? rows : random_units(MAX_CELLS);
+        automatic bit empty = cells <= ENGINE && (ltype != LT_PLSTM || rows <= ENGINE);
         // The scheduler never reuses a tag in the cycle it kills that tag
         do tag = TAG_W'($urandom); while (tag_busy(tag) || (kill_sent && tag == kill_sent_tag));
         step.cmd_valid <= 1'b1;
@@ -490,9 +524,28 @@ module tb_cell;
         step.cmd.out_rq <= out_rq;
         step.cmd.gate_rq <= {8{32'($urandom)}};
         step.cmd.fc_act <= fc_act_e'($urandom);
+        step.cmd.cells <= DIM_W'(cells);
+        step.cmd.proj <= ltype == LT_PLSTM ? DIM_W'(rows) : '0;
         outstanding.push_back('{tag: tag, killed: 1'b0});
-        build_step(tag, ltype, out_rq);
+        build_step(tag, ltype, out_rq, cells, rows);
         issued++;
+        // Now and then a step without a unit here is killed in its command cycle or the
+        // next one, before it can be reported
+        if (empty) begin
+          empty_steps++;
+          if (!kill_sent && $urandom_range(0, 3) == 0) begin
+            step.kill_valid <= 1'b1;
+            step.kill_tag <= tag;
+            kill_sent = 1'b1;
+            kill_sent_tag = tag;
+            outstanding[outstanding.size()-1].killed = 1'b1;
+            empty_killed++;
+            kills++;
+          end else if ($urandom_range(0, 2) == 0) begin
+            empty_pending = 1'b1;
+            empty_pending_tag = tag;
+          end
+        end
         if (recent_done_valid && recent_done_tag == tag) recent_done_valid = 1'b0;
       end
 
@@ -517,6 +570,7 @@ module tb_cell;
         gate_dropped = 1'b0;
         cstate_dropped = 1'b0;
         recent_done_valid = 1'b0;
+        empty_pending = 1'b0;
       end
     end
   end
@@ -573,6 +627,11 @@ module tb_cell;
     if (!reset_done) fail("the reset in mid-traffic never happened");
     if (rail_high < MIN_RAIL || rail_low < MIN_RAIL) fail("c reached a rail too rarely");
     if (kills == 0 || stalls == 0 || mt_checked == 0) fail("stimulus missed kills, stalls or m_t");
+    $display("engine %0d: %0d steps without a unit here (%0d killed early), %0d m_t columns last of their step",
+             ENGINE, empty_steps, empty_killed, mt_last_columns);
+    if (ENGINE > 0 && (empty_steps == 0 || empty_killed == 0 || mt_last_columns == 0)) begin
+      fail("no step without a unit here, none killed, or no m_t column last of its step");
+    end
     if (kill_on_show) begin
       $display("%0d killed chunks and previous values taken in their kill cycle", killed_taken);
       if (killed_taken == 0) fail("no killed chunk was taken in its kill cycle");

@@ -1,8 +1,10 @@
-// MAC array bench: random groups, operand-buffer model, row sink checked against sums from the spec
+// MAC array bench: random groups, operand-buffer model, row sink checked against sums from the spec.
+// The array is row engine ENGINE, and each step gives it only the units u with u mod 2 = ENGINE.
 module mac_bench
   import bnp_pkg::*;
 #(
-    parameter string NAME = "mac"
+    parameter string NAME = "mac",
+    parameter int ENGINE = 0
 );
 
   localparam int MAX_STEPS = 512;
@@ -19,7 +21,9 @@ module mac_bench
   bnp_opread_if rd ();
   bnp_row_if row ();
 
-  bnp_mac u_dut (
+  bnp_mac #(
+      .ENGINE(ENGINE)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
@@ -44,6 +48,12 @@ module mac_bench
   int st_rows_got[MAX_STEPS];
   int st_groups_sent[MAX_STEPS];
   bit st_plstm[MAX_STEPS];
+  layer_type_e st_ltype[MAX_STEPS];
+  int st_cells[MAX_STEPS];
+  int st_proj[MAX_STEPS];
+  bit st_gate_units[MAX_STEPS];
+  bit st_proj_units[MAX_STEPS];
+  bit st_kill_early[MAX_STEPS];
   bit st_gate_half[MAX_STEPS];
   bit st_killed[MAX_STEPS];
   bit st_kill_seen[MAX_STEPS];
@@ -62,6 +72,10 @@ module mac_bench
   int rows_checked = 0;
   int saturations = 0;
   int killed_steps = 0;
+  int empty_steps = 0;
+  int empty_killed = 0;
+  int gate_skipped = 0;
+  int proj_skipped = 0;
   int sink_pct = 100;
   // Sink like the activation unit: ready is a flop, low for ACT_CHUNKS - 1 cycles after
   // each row it takes while it issues the row's chunks
@@ -84,9 +98,19 @@ module mac_bench
     return value[ACC_W-1:0];
   endfunction
 
-  // One matrix of random rows, with the sums each row must give
+  // Rows of one unit: four LSTM gates, three GRU gates, or one FC or projection row
+  function automatic int unit_rows(input bit proj, input layer_type_e ltype);
+    if (proj || ltype == LT_FC) return 1;
+    return (ltype == LT_GRU) ? 3 : 4;
+  endfunction
+
+  // This engine's rows of one matrix, random, with the sums each row must give
   function automatic void build_rows(input int sid, input bit proj, input layer_type_e ltype,
-                                     input int rows, input bit half, input int fixed_gpr);
+                                     input int units, input bit half, input int fixed_gpr);
+    int per_unit = unit_rows(proj, ltype);
+    int rows = 0;
+    int first = ENGINE;
+    for (int u = ENGINE; u < units; u += ENGINES) rows += per_unit;
     for (int r = 0; r < rows; r++) begin
       int gpr = (fixed_gpr > 0) ? fixed_gpr : $urandom_range(1, 6);
       int xg = proj ? gpr : $urandom_range(0, gpr);
@@ -98,8 +122,8 @@ module mac_bench
 
       meta = '0;
       meta.kind = proj ? RK_PROJ : ((ltype == LT_FC) ? RK_FC : RK_GATE);
-      meta.gate = 2'(r % 4);
-      meta.index = ROW_W'(r);
+      meta.gate = (meta.kind == RK_GATE) ? 2'(r % per_unit) : 2'd0;
+      meta.index = ROW_W'(first + ENGINES * (r / per_unit));
       meta.last = (r == rows - 1);
       bx = $urandom();
       bh = $urandom();
@@ -157,16 +181,48 @@ module mac_bench
     end
   endfunction
 
-  function automatic void build_step(input int sid, input bit kill, input int fixed_gpr);
-    layer_type_e ltype = (fixed_gpr > 0) ? LT_LSTM : layer_type_e'($urandom_range(0, 3));
-    int rows = (fixed_gpr > 0) ? 64 : $urandom_range(1, 24);
+  // Unit counts: small and odd ones often, a single unit leaves engine 1 without any
+  function automatic int random_units(input int most);
+    case ($urandom_range(0, 9))
+      0, 1: return 1;
+      2: return 2;
+      3: return 3;
+      default: return $urandom_range(1, most);
+    endcase
+  endfunction
+
+  // A step of the given type and counts; cells = 0 picks a random one
+  function automatic void build_step(input int sid, input bit kill, input int fixed_gpr,
+                                     input layer_type_e shape_ltype = LT_LSTM,
+                                     input int shape_cells = 0, input int shape_proj = 0);
+    layer_type_e ltype;
+    int cells;
+    int proj;
+    if (fixed_gpr > 0) begin
+      ltype = LT_LSTM;
+      cells = 32;
+      proj  = 0;
+    end else if (shape_cells > 0) begin
+      ltype = shape_ltype;
+      cells = shape_cells;
+      proj  = shape_proj;
+    end else begin
+      ltype = layer_type_e'($urandom_range(0, 3));
+      cells = random_units((ltype == LT_FC) ? 24 : 12);
+      proj  = (ltype == LT_PLSTM) ? random_units(10) : 0;
+    end
+    st_ltype[sid] = ltype;
+    st_cells[sid] = cells;
+    st_proj[sid] = proj;
+    st_gate_units[sid] = cells > ENGINE;
+    st_proj_units[sid] = (ltype == LT_PLSTM) && (proj > ENGINE);
     st_plstm[sid] = (ltype == LT_PLSTM);
     st_gate_half[sid] = 1'($urandom());
     st_group_start[sid] = groups.size();
     st_row_start[sid] = exp_meta.size();
-    build_rows(sid, 1'b0, ltype, rows, st_gate_half[sid], fixed_gpr);
+    build_rows(sid, 1'b0, ltype, cells, st_gate_half[sid], fixed_gpr);
     st_gate_groups[sid] = groups.size() - st_group_start[sid];
-    if (ltype == LT_PLSTM) build_rows(sid, 1'b1, ltype, $urandom_range(1, 10), !st_gate_half[sid], 0);
+    if (ltype == LT_PLSTM) build_rows(sid, 1'b1, ltype, proj, !st_gate_half[sid], 0);
     st_group_count[sid] = groups.size() - st_group_start[sid];
     st_row_count[sid] = exp_meta.size() - st_row_start[sid];
     st_rows_got[sid] = 0;
@@ -174,9 +230,16 @@ module mac_bench
     st_killed[sid] = 1'b0;
     st_kill_seen[sid] = 1'b0;
     st_kill_plan[sid] = kill;
-    st_kill_after[sid] = $urandom_range(1, st_group_count[sid]);
+    st_kill_early[sid] = 1'b0;
+    st_kill_after[sid] = (st_group_count[sid] > 0) ? $urandom_range(1, st_group_count[sid]) : 0;
     st_gate_ended[sid] = 1'b0;
     st_proj_ended[sid] = 1'b0;
+  endfunction
+
+  function automatic void add_shape(input layer_type_e ltype, input int cells, input int proj,
+                                    input bit kill);
+    build_step(steps_built, kill, 0, ltype, cells, proj);
+    steps_built++;
   endfunction
 
   // Row sink
@@ -242,7 +305,15 @@ module mac_bench
         sid = order.pop_front();
         if (step.done_tag != st_tag[sid])
           fail($sformatf("done tag %0d for step %0d", step.done_tag, sid));
-        if (st_killed[sid]) begin
+        if (st_group_count[sid] == 0) empty_steps++;
+        if (st_killed[sid] && st_kill_early[sid]) begin
+          if (step.done_status != ST_ABORTED) begin
+            fail($sformatf("step %0d killed before it could finish reported %s", sid,
+                           step.done_status.name()));
+          end
+          killed_steps++;
+          empty_killed++;
+        end else if (st_killed[sid]) begin
           if (step.done_status != ST_ABORTED &&
               !(step.done_status == ST_OK && st_rows_got[sid] == st_row_count[sid])) begin
             fail($sformatf("killed step %0d reported %s", sid, step.done_status.name()));
@@ -300,20 +371,34 @@ module mac_bench
           fail("phase end for a step that is not running");
         end else if (rd.gate_end) begin
           if (!rd.rd_valid || !rd.gate_ready || st_gate_ended[run_step]) fail("bad gate_end");
+          if (!st_gate_units[run_step]) fail("gate_end of a step without a unit here");
           st_gate_ended[run_step] = 1'b1;
           rd.gate_ready <= 1'b0;
-          if (st_plstm[run_step]) run_wait = $urandom_range(0, 40);
+          if (st_proj_units[run_step]) run_wait = $urandom_range(0, 40);
         end else begin
           if (!rd.rd_valid || !rd.proj_ready || st_proj_ended[run_step]) fail("bad proj_end");
+          if (!st_proj_units[run_step]) fail("proj_end of a step without a projection row here");
           st_proj_ended[run_step] = 1'b1;
           rd.proj_ready <= 1'b0;
         end
       end
 
-      // Next running step, in command order, once the previous one ended or was killed
+      // Next running step, in command order, once the previous one ended or was killed.
+      // A phase without a unit of this engine ends as soon as it starts, as the other
+      // engine's reads would keep the half.
+      if (run_step >= 0 && !st_gate_units[run_step] && !st_gate_ended[run_step] &&
+          !st_kill_seen[run_step]) begin
+        st_gate_ended[run_step] = 1'b1;
+        rd.gate_ready <= 1'b0;
+        run_wait = $urandom_range(0, 10);
+        gate_skipped++;
+      end
       if (run_step >= 0) begin
-        if (st_kill_seen[run_step] || (st_plstm[run_step] ? st_proj_ended[run_step] :
-                                    st_gate_ended[run_step])) begin
+        if (st_kill_seen[run_step] || (st_proj_units[run_step] ? st_proj_ended[run_step] :
+                                       st_gate_ended[run_step])) begin
+          if (st_plstm[run_step] && !st_proj_units[run_step] && !st_kill_seen[run_step]) begin
+            proj_skipped++;
+          end
           rd.gate_ready <= 1'b0;
           rd.proj_ready <= 1'b0;
           run_step = -1;
@@ -371,7 +456,8 @@ module mac_bench
       end
       if (src_step < 0) begin
         foreach (order[i]) begin
-          if (src_step < 0 && st_groups_sent[order[i]] == 0 && !st_killed[order[i]]) begin
+          if (src_step < 0 && st_groups_sent[order[i]] == 0 && !st_killed[order[i]] &&
+              st_group_count[order[i]] != 0) begin
             src_step = order[i];
           end
         end
@@ -425,10 +511,30 @@ module mac_bench
     order.push_back(sid);
     step.cmd = '0;
     step.cmd.tag = TAG_W'(tag);
-    step.cmd.ltype = st_plstm[sid] ? LT_PLSTM : LT_LSTM;
+    step.cmd.ltype = st_ltype[sid];
+    step.cmd.cells = DIM_W'(st_cells[sid]);
+    step.cmd.proj = DIM_W'(st_proj[sid]);
     step.cmd_valid = 1'b1;
+    // A step without groups here is killed in its command cycle or the one after, before
+    // it can be reported, unless the group source's kill already holds the bus
+    if (st_kill_plan[sid] && st_group_count[sid] == 0 && $urandom_range(0, 1) == 0 &&
+        !step.kill_valid) begin
+      kill_now(sid);
+    end
     @(negedge clk);
     step.cmd_valid = 1'b0;
+    if (st_kill_plan[sid] && st_group_count[sid] == 0 && !st_killed[sid] && !step.kill_valid) begin
+      kill_now(sid);
+    end
+  endtask
+
+  // Kill from the scheduler side for the cycle ahead; the group source clears it at the edge
+  task automatic kill_now(input int sid);
+    step.kill_valid = 1'b1;
+    step.kill_tag = st_tag[sid];
+    st_killed[sid] = 1'b1;
+    st_kill_early[sid] = 1'b1;
+    st_kill_cycle[sid] = cycle;
   endtask
 
   initial begin
@@ -457,8 +563,29 @@ module mac_bench
     row.ready = 1'b1;
     grp.valid = 1'b0;
 
-    for (int sid = 0; sid < steps + 2; sid++) begin
-      build_step(sid, (sid >= 2) && ($urandom_range(0, 5) == 0), 0);
+    // Steps 0 and 1 for the reset
+    for (int sid = 0; sid < 2; sid++) begin
+      build_step(sid, 1'b0, 0);
+      steps_built++;
+    end
+    // Edge shapes: single units, odd counts, one-row projections and FC layers, and
+    // kills of steps that engine 1 has no unit of
+    add_shape(LT_LSTM, 1, 0, 1'b0);
+    add_shape(LT_GRU, 1, 0, 1'b0);
+    add_shape(LT_FC, 1, 0, 1'b0);
+    add_shape(LT_FC, 3, 0, 1'b0);
+    add_shape(LT_PLSTM, 1, 1, 1'b0);
+    add_shape(LT_PLSTM, 3, 1, 1'b0);
+    add_shape(LT_PLSTM, 1, 4, 1'b0);
+    add_shape(LT_PLSTM, 2, 3, 1'b0);
+    add_shape(LT_LSTM, 17, 0, 1'b0);
+    add_shape(LT_GRU, 3, 0, 1'b0);
+    add_shape(LT_PLSTM, 1, 1, 1'b1);
+    add_shape(LT_FC, 1, 0, 1'b1);
+    add_shape(LT_GRU, 1, 0, 1'b1);
+    add_shape(LT_FC, 3, 0, 1'b1);
+    while (steps_built < steps + 2) begin
+      build_step(steps_built, ($urandom_range(0, 5) == 0), 0);
       steps_built++;
     end
     // Throughput steps, with a sink that takes a row whenever the activation unit can
@@ -535,6 +662,12 @@ module mac_bench
     if (grp.valid || row.valid) fail("traffic left at the end");
     if (saturations == 0) fail("no row saturated");
     if (killed_steps == 0) fail("no step was killed");
+    if (ENGINE > 0 && (empty_steps == 0 || empty_killed == 0 || gate_skipped == 0)) begin
+      fail("no step without a unit here, or none killed, or no gate phase skipped");
+    end
+    if (proj_skipped == 0 && ENGINE > 0) fail("no projected step without a projection row here");
+    $display("%s: engine %0d, %0d steps without groups here (%0d killed early), %0d gate and %0d projection phases without a unit here",
+             NAME, ENGINE, empty_steps, empty_killed, gate_skipped, proj_skipped);
     $display(
         "%s: %0d steps, %0d rows checked, %0d saturated, %0d killed, %0d cycles, LANES %0d STREAMS %0d",
         NAME, steps_checked, rows_checked, saturations, killed_steps, cycle, LANES, STREAMS);
