@@ -116,6 +116,8 @@ module bnp_fetch_layer
   logic [DIM_W:0] s1_in_rec;
   logic [DIM_W-1:0] s1_k_gate;
   logic [DIM_W-1:0] s1_cell_recs;
+  logic [ROW_W-1:0] s1_gate_share;
+  logic [ROW_W-1:0] s1_proj_share;
 
   // Stage 2 outcome
   field_e field;
@@ -133,6 +135,8 @@ module bnp_fetch_layer
   logic [KCOUNT_W-1:0] s2_kcount_gate;
   logic [KCOUNT_W-1:0] s2_kcount_proj;
   logic [ROW_W-1:0] s2_proj_rows;
+  logic [ROW_W-1:0] s2_gate_charge_rows;
+  logic [ROW_W-1:0] s2_proj_charge_rows;
   logic [ROW_W:0] s2_rows_sum;
   logic [DIM_W:0] s2_io_sum;
   logic [STATE_SUM_W-1:0] s2_rc_sum;
@@ -202,6 +206,11 @@ module bnp_fetch_layer
     return value == '0 || value[LANE_W-1:0] != '0;
   endfunction
 
+  // Units of the busier engine, ceil(units / ENGINES)
+  function automatic logic [DIM_W-1:0] engine_share(input logic [DIM_W-1:0] units);
+    return (units >> ENGINE_W) + DIM_W'(units[ENGINE_W-1:0] != '0);
+  endfunction
+
   // Stage 1: decode and single-field checks
   assign desc = launch_desc;
   assign is_lstm = desc.ltype == LT_LSTM;
@@ -241,9 +250,8 @@ module bnp_fetch_layer
   always_comb begin
     bad.type_bits = desc.reserved_type != '0;
     bad.in_width = launch_layer == '0 && not_lanes(desc.in_width);
-    bad.cells = not_lanes(desc.cells) || gate_rows_bad ||
-        (is_plstm && desc.cells > DIM_W'(MAX_COLS));
-    bad.proj = is_plstm ? (not_lanes(desc.proj) || desc.proj > DIM_W'(MAX_ROWS)) : desc.proj != '0;
+    bad.cells = desc.cells == '0 || gate_rows_bad || (is_plstm && desc.cells > DIM_W'(MAX_COLS));
+    bad.proj = is_plstm ? (desc.proj == '0 || desc.proj > DIM_W'(MAX_ROWS)) : desc.proj != '0;
     bad.k_x = desc.k_x[LANE_W-1:0] != '0 || desc.k_x > desc.in_width;
     bad.k_h = desc.k_h[LANE_W-1:0] != '0 || desc.k_h > rec_width ||
         (desc.k_x == '0 && desc.k_h == '0);
@@ -273,6 +281,8 @@ module bnp_fetch_layer
     s1_in_rec <= {1'b0, desc.in_width} + {1'b0, rec_width};
     s1_k_gate <= desc.k_x + desc.k_h;
     s1_cell_recs <= cell_recs;
+    s1_gate_share <= ROW_W'(engine_share(desc.cells));
+    s1_proj_share <= ROW_W'(engine_share(desc.proj));
     s1_fields.ltype <= desc.ltype;
     s1_fields.gate_fmt <= desc.gate_fmt;
     s1_fields.proj_fmt <= desc.proj_fmt;
@@ -366,13 +376,22 @@ module bnp_fetch_layer
     s2_kcount_gate <= kcount(s1_k_gate);
     if (s1_fields.ltype == LT_PLSTM) begin
       s2_kcount_proj <= kcount(s1_fields.k_p);
-      s2_proj_rows   <= s1_fields.proj[ROW_W-1:0];
-      s2_rows_sum    <= {1'b0, s1_fields.gate_rows} + {1'b0, s1_fields.proj[ROW_W-1:0]};
+      s2_proj_rows <= s1_fields.proj[ROW_W-1:0];
+      s2_proj_charge_rows <= s1_proj_share;
+      s2_rows_sum <= {1'b0, s1_fields.gate_rows} + {1'b0, s1_fields.proj[ROW_W-1:0]};
     end else begin
       s2_kcount_proj <= '0;
-      s2_proj_rows   <= '0;
-      s2_rows_sum    <= {1'b0, s1_fields.gate_rows};
+      s2_proj_rows <= '0;
+      s2_proj_charge_rows <= '0;
+      s2_rows_sum <= {1'b0, s1_fields.gate_rows};
     end
+
+    // The charge counts the gate rows of the busier engine's cells
+    case (s1_fields.ltype)
+      LT_LSTM, LT_PLSTM: s2_gate_charge_rows <= {s1_gate_share[ROW_W-3:0], 2'b00};
+      LT_GRU: s2_gate_charge_rows <= s1_gate_share + {s1_gate_share[ROW_W-2:0], 1'b0};
+      default: s2_gate_charge_rows <= s1_gate_share;
+    endcase
     s2_io_sum <= {1'b0, s1_fields.in_width} + {1'b0, s1_fields.out_width};
     s2_rc_sum <= s1_fields.rec_width + {s1_cell_recs[STATE_SUM_W-2:0], 1'b0};
     s2_frame_cols <= ctx_frames[s1_tag.ctx] * s1_fields.out_width[ROW_W-1:0];
@@ -397,8 +416,8 @@ module bnp_fetch_layer
     s3_rec_width <= s2_rec_width;
     s3_wprod_gate <= s2_gate_rows * s2_k_gate;
     s3_wprod_proj <= s2_proj_rows * s2_k_proj;
-    s3_charge_gate <= s2_gate_rows * s2_kcount_gate;
-    s3_charge_proj <= s2_proj_rows * s2_kcount_proj;
+    s3_charge_gate <= s2_gate_charge_rows * s2_kcount_gate;
+    s3_charge_proj <= s2_proj_charge_rows * s2_kcount_proj;
     s3_state_off <= ctx_state_sum[s2_tag.ctx];
     s3_scratch_off <= ctx_scratch_sum[s2_tag.ctx];
     s3_iro_sum <= {2'b00, s2_io_sum} + {1'b0, s2_rec_width, 1'b0};

@@ -58,6 +58,7 @@ module bnp_host_decode
             4'hA: decode_reg = R_DRAINED;
             4'hB: decode_reg = R_HALTED;
             4'hC: decode_reg = R_IN_RESET;
+            4'hD: decode_reg = R_ENGINES;
             default: decode_reg = R_NONE;
           endcase
         end else if (offset < 12'h080) begin

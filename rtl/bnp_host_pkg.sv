@@ -15,6 +15,7 @@ package bnp_host_pkg;
     R_DRAINED,
     R_HALTED,
     R_IN_RESET,
+    R_ENGINES,
     R_WEIGHT,
     R_BUCKET_RATE,
     R_BUCKET_DEPTH,

@@ -175,6 +175,7 @@ module bnp_host_regs
       R_RESET, R_IN_RESET: exec_rdata = 32'(page_blocked);
       R_DRAINED: exec_rdata = 32'(tenant_drained);
       R_HALTED: exec_rdata = 32'(tenant_halted);
+      R_ENGINES: exec_rdata = 32'(8'(ENGINES));
       R_WEIGHT: exec_rdata = {rweight[exec_tenant], 8'd0, weight[exec_tenant]};
       R_BUCKET_RATE: exec_rdata = {bucket_limit_en[exec_tenant], 15'd0, bucket_rate[exec_tenant]};
       R_BUCKET_DEPTH: exec_rdata = bucket_depth[exec_tenant];

@@ -1,7 +1,8 @@
 // Tenant scheduler.
 // Jobs from the fetcher take a job slot and their steps go onto the dependency
 // board. Fair queueing picks the next step across tenants, the step unit sends
-// it to the six datapath units and retires it to the board. A job that has run
+// it to the nine reporting units (three shared, three per row engine) and retires
+// it to the board. A job that has run
 // all its frames, failed or been aborted is completed here once nothing of it is
 // in flight and the DMA has no traffic of its slot left, and its slot is freed.
 module bnp_sched
@@ -19,9 +20,9 @@ module bnp_sched
     bnp_cpl_if.source   cpl,
     bnp_step_if.sched   step_opbuf,
     bnp_step_if.sched   step_wdec,
-    bnp_step_if.sched   step_mac,
-    bnp_step_if.sched   step_act,
-    bnp_step_if.sched   step_cell,
+    bnp_step_if.sched   step_mac  [ENGINES],
+    bnp_step_if.sched   step_act  [ENGINES],
+    bnp_step_if.sched   step_cell [ENGINES],
     bnp_step_if.sched   step_state
 );
 
@@ -270,10 +271,10 @@ module bnp_sched
       .desc           (desc),
       .step_opbuf     (step_opbuf),
       .step_wdec      (step_wdec),
+      .step_state     (step_state),
       .step_mac       (step_mac),
       .step_act       (step_act),
       .step_cell      (step_cell),
-      .step_state     (step_state),
       .dispatch       (dispatch),
       .dispatch_tenant(dispatch_tenant),
       .dispatch_slot  (dispatch_slot),

@@ -422,6 +422,7 @@ module bnp_sched_formal
 
 endmodule
 
+// Unit vectors in step_unit_e order, written out for the two engines
 bind bnp_sched bnp_sched_formal u_sched_formal (
     .clk(clk),
     .rst_n(rst_n),
@@ -438,26 +439,35 @@ bind bnp_sched bnp_sched_formal u_sched_formal (
     .cmd_valid(step_opbuf.cmd_valid),
     .cmd(step_opbuf.cmd),
     .done_valid({
+      step_cell[1].done_valid,
+      step_act[1].done_valid,
+      step_mac[1].done_valid,
+      step_cell[0].done_valid,
+      step_act[0].done_valid,
+      step_mac[0].done_valid,
       step_state.done_valid,
-      step_cell.done_valid,
-      step_act.done_valid,
-      step_mac.done_valid,
       step_wdec.done_valid,
       step_opbuf.done_valid
     }),
     .done_tag({
+      step_cell[1].done_tag,
+      step_act[1].done_tag,
+      step_mac[1].done_tag,
+      step_cell[0].done_tag,
+      step_act[0].done_tag,
+      step_mac[0].done_tag,
       step_state.done_tag,
-      step_cell.done_tag,
-      step_act.done_tag,
-      step_mac.done_tag,
       step_wdec.done_tag,
       step_opbuf.done_tag
     }),
     .done_error({
+      step_cell[1].done_status != ST_OK,
+      step_act[1].done_status != ST_OK,
+      step_mac[1].done_status != ST_OK,
+      step_cell[0].done_status != ST_OK,
+      step_act[0].done_status != ST_OK,
+      step_mac[0].done_status != ST_OK,
       step_state.done_status != ST_OK,
-      step_cell.done_status != ST_OK,
-      step_act.done_status != ST_OK,
-      step_mac.done_status != ST_OK,
       step_wdec.done_status != ST_OK,
       step_opbuf.done_status != ST_OK
     }),

@@ -1,9 +1,10 @@
 // Step dispatch and step completion of the tenant scheduler.
 // The current pick is read from the descriptor table and built into a staged
-// step command ahead of time, so it goes out in the first cycle in which all six
-// units have room and the tenant's rweight is still the one its finish tag was
-// built with. Done reports are collected per tag; a failed step is killed in
-// every unit, and a tag retires to the board once all six units have reported.
+// step command ahead of time, so it goes out in the first cycle in which all nine
+// units (three shared, three per row engine) have room and the tenant's rweight is
+// still the one its finish tag was built with. Each done report sets a flop of its
+// unit and tag, and a tag retires to the board from those flops once all nine units
+// have reported. A failed step is killed in every unit.
 module bnp_sched_step
   import bnp_pkg::*;
 (
@@ -38,10 +39,10 @@ module bnp_sched_step
 
     bnp_step_if.sched step_opbuf,
     bnp_step_if.sched step_wdec,
-    bnp_step_if.sched step_mac,
-    bnp_step_if.sched step_act,
-    bnp_step_if.sched step_cell,
     bnp_step_if.sched step_state,
+    bnp_step_if.sched step_mac  [ENGINES],
+    bnp_step_if.sched step_act  [ENGINES],
+    bnp_step_if.sched step_cell [ENGINES],
 
     // Dispatch
     output logic                    dispatch,
@@ -95,6 +96,7 @@ module bnp_sched_step
   logic [STEP_UNITS-1:0] done_valid;
   logic [STEP_UNITS-1:0][TAG_W-1:0] done_tag;
   status_e done_status[STEP_UNITS];
+  logic [STEP_UNITS-1:0] done_error;
   step_cmd_t cmd_out;
   logic kill_valid_q;
   logic [TAG_W-1:0] kill_tag_q;
@@ -170,36 +172,56 @@ module bnp_sched_step
   endfunction
 
   // Interface bundling
-  assign cmd_ready = {
-    step_state.cmd_ready,
-    step_cell.cmd_ready,
-    step_act.cmd_ready,
-    step_mac.cmd_ready,
-    step_wdec.cmd_ready,
-    step_opbuf.cmd_ready
-  };
-  assign done_valid = {
-    step_state.done_valid,
-    step_cell.done_valid,
-    step_act.done_valid,
-    step_mac.done_valid,
-    step_wdec.done_valid,
-    step_opbuf.done_valid
-  };
-  assign done_tag = {
-    step_state.done_tag,
-    step_cell.done_tag,
-    step_act.done_tag,
-    step_mac.done_tag,
-    step_wdec.done_tag,
-    step_opbuf.done_tag
-  };
+  assign cmd_ready[U_OPBUF] = step_opbuf.cmd_ready;
+  assign cmd_ready[U_WDEC] = step_wdec.cmd_ready;
+  assign cmd_ready[U_STATE] = step_state.cmd_ready;
+  assign done_valid[U_OPBUF] = step_opbuf.done_valid;
+  assign done_valid[U_WDEC] = step_wdec.done_valid;
+  assign done_valid[U_STATE] = step_state.done_valid;
+  assign done_tag[U_OPBUF] = step_opbuf.done_tag;
+  assign done_tag[U_WDEC] = step_wdec.done_tag;
+  assign done_tag[U_STATE] = step_state.done_tag;
   assign done_status[U_OPBUF] = step_opbuf.done_status;
   assign done_status[U_WDEC] = step_wdec.done_status;
-  assign done_status[U_MAC] = step_mac.done_status;
-  assign done_status[U_ACT] = step_act.done_status;
-  assign done_status[U_CELL] = step_cell.done_status;
   assign done_status[U_STATE] = step_state.done_status;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    localparam int UNIT_MAC = int'(U_MAC) + ENGINE_UNITS * e;
+    localparam int UNIT_ACT = int'(U_ACT) + ENGINE_UNITS * e;
+    localparam int UNIT_CELL = int'(U_CELL) + ENGINE_UNITS * e;
+
+    assign cmd_ready[UNIT_MAC] = step_mac[e].cmd_ready;
+    assign cmd_ready[UNIT_ACT] = step_act[e].cmd_ready;
+    assign cmd_ready[UNIT_CELL] = step_cell[e].cmd_ready;
+    assign done_valid[UNIT_MAC] = step_mac[e].done_valid;
+    assign done_valid[UNIT_ACT] = step_act[e].done_valid;
+    assign done_valid[UNIT_CELL] = step_cell[e].done_valid;
+    assign done_tag[UNIT_MAC] = step_mac[e].done_tag;
+    assign done_tag[UNIT_ACT] = step_act[e].done_tag;
+    assign done_tag[UNIT_CELL] = step_cell[e].done_tag;
+    assign done_status[UNIT_MAC] = step_mac[e].done_status;
+    assign done_status[UNIT_ACT] = step_act[e].done_status;
+    assign done_status[UNIT_CELL] = step_cell[e].done_status;
+
+    assign step_mac[e].cmd_valid = dispatch;
+    assign step_act[e].cmd_valid = dispatch;
+    assign step_cell[e].cmd_valid = dispatch;
+    assign step_mac[e].cmd = cmd_out;
+    assign step_act[e].cmd = cmd_out;
+    assign step_cell[e].cmd = cmd_out;
+    assign step_mac[e].kill_valid = kill_valid_q;
+    assign step_act[e].kill_valid = kill_valid_q;
+    assign step_cell[e].kill_valid = kill_valid_q;
+    assign step_mac[e].kill_tag = kill_tag_q;
+    assign step_act[e].kill_tag = kill_tag_q;
+    assign step_cell[e].kill_tag = kill_tag_q;
+  end
+
+  always_comb begin
+    for (int u = 0; u < STEP_UNITS; u++) begin
+      done_error[u] = done_status[u] != ST_OK;
+    end
+  end
 
   always_comb begin
     cmd_out = staged_cmd;
@@ -208,27 +230,15 @@ module bnp_sched_step
 
   assign step_opbuf.cmd_valid = dispatch;
   assign step_wdec.cmd_valid = dispatch;
-  assign step_mac.cmd_valid = dispatch;
-  assign step_act.cmd_valid = dispatch;
-  assign step_cell.cmd_valid = dispatch;
   assign step_state.cmd_valid = dispatch;
   assign step_opbuf.cmd = cmd_out;
   assign step_wdec.cmd = cmd_out;
-  assign step_mac.cmd = cmd_out;
-  assign step_act.cmd = cmd_out;
-  assign step_cell.cmd = cmd_out;
   assign step_state.cmd = cmd_out;
   assign step_opbuf.kill_valid = kill_valid_q;
   assign step_wdec.kill_valid = kill_valid_q;
-  assign step_mac.kill_valid = kill_valid_q;
-  assign step_act.kill_valid = kill_valid_q;
-  assign step_cell.kill_valid = kill_valid_q;
   assign step_state.kill_valid = kill_valid_q;
   assign step_opbuf.kill_tag = kill_tag_q;
   assign step_wdec.kill_tag = kill_tag_q;
-  assign step_mac.kill_tag = kill_tag_q;
-  assign step_act.kill_tag = kill_tag_q;
-  assign step_cell.kill_tag = kill_tag_q;
   assign step_state.kill_tag = kill_tag_q;
 
   // Build request
@@ -414,7 +424,7 @@ module bnp_sched_step
       tag_error_now[k] = 1'b0;
       tag_error_status[k] = ST_OK;
       for (int u = STEP_UNITS - 1; u >= 0; u--) begin
-        if (done_valid[u] && (done_tag[u] == TAG_W'(k)) && (done_status[u] != ST_OK)) begin
+        if (done_valid[u] && (done_tag[u] == TAG_W'(k)) && done_error[u]) begin
           tag_error_now[k] = 1'b1;
           tag_error_status[k] = done_status[u];
         end

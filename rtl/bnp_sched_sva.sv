@@ -54,6 +54,9 @@ module bnp_sched_sva
     input logic      [STEP_UNITS-1:0][TAG_W-1:0] done_tag,
     input logic                                  kill_valid,
     input logic      [     TAG_W-1:0]            kill_tag,
+    input logic      [STEP_UNITS-1:0]            unit_cmd_valid,
+    input logic      [STEP_UNITS-1:0]            unit_kill_valid,
+    input logic      [STEP_UNITS-1:0][TAG_W-1:0] unit_kill_tag,
     input logic                                  desc_rd_valid,
     input logic                                  desc_rd_ready,
     input logic                                  desc_rd_data_valid
@@ -286,6 +289,15 @@ module bnp_sched_sva
   a_kill_tag :
   assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> tag_busy_prev[kill_tag]);
 
+  // Every unit of both engines sees the same dispatch and kill
+  a_cmd_all :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_cmd_valid == {STEP_UNITS{cmd_valid}});
+
+  a_kill_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_kill_valid == {STEP_UNITS{kill_valid}}
+      && (!kill_valid || unit_kill_tag == {STEP_UNITS{kill_tag}}));
+
   // Descriptor table answers one cycle after the read
   a_desc_data :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +325,7 @@ module bnp_sched_sva
 
 endmodule
 
+// Unit vectors in step_unit_e order, written out for the two engines
 bind bnp_sched bnp_sched_sva u_sched_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -350,40 +363,85 @@ bind bnp_sched bnp_sched_sva u_sched_sva (
     .cmd_valid(step_opbuf.cmd_valid),
     .cmd(step_opbuf.cmd),
     .done_error({
+      step_cell[1].done_status != ST_OK,
+      step_act[1].done_status != ST_OK,
+      step_mac[1].done_status != ST_OK,
+      step_cell[0].done_status != ST_OK,
+      step_act[0].done_status != ST_OK,
+      step_mac[0].done_status != ST_OK,
       step_state.done_status != ST_OK,
-      step_cell.done_status != ST_OK,
-      step_act.done_status != ST_OK,
-      step_mac.done_status != ST_OK,
       step_wdec.done_status != ST_OK,
       step_opbuf.done_status != ST_OK
     }),
     .tag_busy(tag_busy),
     .cmd_ready({
+      step_cell[1].cmd_ready,
+      step_act[1].cmd_ready,
+      step_mac[1].cmd_ready,
+      step_cell[0].cmd_ready,
+      step_act[0].cmd_ready,
+      step_mac[0].cmd_ready,
       step_state.cmd_ready,
-      step_cell.cmd_ready,
-      step_act.cmd_ready,
-      step_mac.cmd_ready,
       step_wdec.cmd_ready,
       step_opbuf.cmd_ready
     }),
     .done_valid({
+      step_cell[1].done_valid,
+      step_act[1].done_valid,
+      step_mac[1].done_valid,
+      step_cell[0].done_valid,
+      step_act[0].done_valid,
+      step_mac[0].done_valid,
       step_state.done_valid,
-      step_cell.done_valid,
-      step_act.done_valid,
-      step_mac.done_valid,
       step_wdec.done_valid,
       step_opbuf.done_valid
     }),
     .done_tag({
+      step_cell[1].done_tag,
+      step_act[1].done_tag,
+      step_mac[1].done_tag,
+      step_cell[0].done_tag,
+      step_act[0].done_tag,
+      step_mac[0].done_tag,
       step_state.done_tag,
-      step_cell.done_tag,
-      step_act.done_tag,
-      step_mac.done_tag,
       step_wdec.done_tag,
       step_opbuf.done_tag
     }),
     .kill_valid(step_opbuf.kill_valid),
     .kill_tag(step_opbuf.kill_tag),
+    .unit_cmd_valid({
+      step_cell[1].cmd_valid,
+      step_act[1].cmd_valid,
+      step_mac[1].cmd_valid,
+      step_cell[0].cmd_valid,
+      step_act[0].cmd_valid,
+      step_mac[0].cmd_valid,
+      step_state.cmd_valid,
+      step_wdec.cmd_valid,
+      step_opbuf.cmd_valid
+    }),
+    .unit_kill_valid({
+      step_cell[1].kill_valid,
+      step_act[1].kill_valid,
+      step_mac[1].kill_valid,
+      step_cell[0].kill_valid,
+      step_act[0].kill_valid,
+      step_mac[0].kill_valid,
+      step_state.kill_valid,
+      step_wdec.kill_valid,
+      step_opbuf.kill_valid
+    }),
+    .unit_kill_tag({
+      step_cell[1].kill_tag,
+      step_act[1].kill_tag,
+      step_mac[1].kill_tag,
+      step_cell[0].kill_tag,
+      step_act[0].kill_tag,
+      step_mac[0].kill_tag,
+      step_state.kill_tag,
+      step_wdec.kill_tag,
+      step_opbuf.kill_tag
+    }),
     .desc_rd_valid(desc.rd_valid),
     .desc_rd_ready(desc.rd_ready),
     .desc_rd_data_valid(desc.rd_data_valid)

@@ -33,15 +33,10 @@ module tb_sched_formal
     input logic                 cpl_ready,
 
     // Datapath units
-    input logic    [STEP_UNITS-1:0]            cmd_ready,
-    input logic    [STEP_UNITS-1:0]            done_valid,
-    input logic    [STEP_UNITS-1:0][TAG_W-1:0] done_tag,
-    input status_e                             done_status_opbuf,
-    input status_e                             done_status_wdec,
-    input status_e                             done_status_mac,
-    input status_e                             done_status_act,
-    input status_e                             done_status_cell,
-    input status_e                             done_status_state
+    input logic [STEP_UNITS-1:0]                      cmd_ready,
+    input logic [STEP_UNITS-1:0]                      done_valid,
+    input logic [STEP_UNITS-1:0][          TAG_W-1:0] done_tag,
+    input logic [STEP_UNITS-1:0][$bits(status_e)-1:0] done_status
 );
 
   logic first_cycle = 1'b1;
@@ -55,9 +50,9 @@ module tb_sched_formal
   bnp_cpl_if cpl ();
   bnp_step_if step_opbuf ();
   bnp_step_if step_wdec ();
-  bnp_step_if step_mac ();
-  bnp_step_if step_act ();
-  bnp_step_if step_cell ();
+  bnp_step_if step_mac[ENGINES] ();
+  bnp_step_if step_act[ENGINES] ();
+  bnp_step_if step_cell[ENGINES] ();
   bnp_step_if step_state ();
 
   // Start from reset
@@ -99,28 +94,35 @@ module tb_sched_formal
 
   assign step_opbuf.cmd_ready = cmd_ready[U_OPBUF];
   assign step_wdec.cmd_ready = cmd_ready[U_WDEC];
-  assign step_mac.cmd_ready = cmd_ready[U_MAC];
-  assign step_act.cmd_ready = cmd_ready[U_ACT];
-  assign step_cell.cmd_ready = cmd_ready[U_CELL];
   assign step_state.cmd_ready = cmd_ready[U_STATE];
   assign step_opbuf.done_valid = done_valid[U_OPBUF];
   assign step_wdec.done_valid = done_valid[U_WDEC];
-  assign step_mac.done_valid = done_valid[U_MAC];
-  assign step_act.done_valid = done_valid[U_ACT];
-  assign step_cell.done_valid = done_valid[U_CELL];
   assign step_state.done_valid = done_valid[U_STATE];
   assign step_opbuf.done_tag = done_tag[U_OPBUF];
   assign step_wdec.done_tag = done_tag[U_WDEC];
-  assign step_mac.done_tag = done_tag[U_MAC];
-  assign step_act.done_tag = done_tag[U_ACT];
-  assign step_cell.done_tag = done_tag[U_CELL];
   assign step_state.done_tag = done_tag[U_STATE];
-  assign step_opbuf.done_status = done_status_opbuf;
-  assign step_wdec.done_status = done_status_wdec;
-  assign step_mac.done_status = done_status_mac;
-  assign step_act.done_status = done_status_act;
-  assign step_cell.done_status = done_status_cell;
-  assign step_state.done_status = done_status_state;
+  assign step_opbuf.done_status = status_e'(done_status[U_OPBUF]);
+  assign step_wdec.done_status = status_e'(done_status[U_WDEC]);
+  assign step_state.done_status = status_e'(done_status[U_STATE]);
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    localparam int UNIT_MAC = int'(U_MAC) + ENGINE_UNITS * e;
+    localparam int UNIT_ACT = int'(U_ACT) + ENGINE_UNITS * e;
+    localparam int UNIT_CELL = int'(U_CELL) + ENGINE_UNITS * e;
+
+    assign step_mac[e].cmd_ready = cmd_ready[UNIT_MAC];
+    assign step_act[e].cmd_ready = cmd_ready[UNIT_ACT];
+    assign step_cell[e].cmd_ready = cmd_ready[UNIT_CELL];
+    assign step_mac[e].done_valid = done_valid[UNIT_MAC];
+    assign step_act[e].done_valid = done_valid[UNIT_ACT];
+    assign step_cell[e].done_valid = done_valid[UNIT_CELL];
+    assign step_mac[e].done_tag = done_tag[UNIT_MAC];
+    assign step_act[e].done_tag = done_tag[UNIT_ACT];
+    assign step_cell[e].done_tag = done_tag[UNIT_CELL];
+    assign step_mac[e].done_status = status_e'(done_status[UNIT_MAC]);
+    assign step_act[e].done_status = status_e'(done_status[UNIT_ACT]);
+    assign step_cell[e].done_status = status_e'(done_status[UNIT_CELL]);
+  end
 
   bnp_sched u_sched (
       .clk       (clk),

@@ -10,6 +10,8 @@ module tb_host_if;
   localparam logic [3:0] MAJOR_RELEASE = 4'd1;
   localparam logic [3:0] MINOR_RELEASE = 4'd0;
   localparam int MAP_TENANTS = 16;
+  localparam int MAP_ENGINES = 2;
+  localparam int MAP_QUANTUM_RESET = 36864;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -126,7 +128,7 @@ module tb_host_if;
 
   function automatic void model_reset();
     store.delete();
-    store[32'h00C] = QUANTUM_RESET;
+    store[32'h00C] = MAP_QUANTUM_RESET;
     for (int t = 0; t < TENANTS; t++) begin
       m_head[t] = 0;
       m_tail[t] = 0;
@@ -220,6 +222,10 @@ module tb_host_if;
         32'h028: return K_DRAINED;
         32'h02C: return K_HALTED;
         32'h030: return K_IN_RESET;
+        32'h034: begin
+          fixed = MAP_ENGINES;
+          return K_RO;
+        end
         default: ;
       endcase
       if (offset >= 32'h040 && offset < 32'h080) begin
@@ -919,7 +925,7 @@ module tb_host_if;
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-  task automatic block_reset(input int cycles_low);
+  task automatic block_reset(input int cycles_low, input bit first_write = 1'b1);
     @(negedge clk);
     bfm_enable = 1'b0;
     rst_n = 1'b0;
@@ -947,7 +953,12 @@ module tb_host_if;
     end
     // Requests wait on the bus as reset is released and must be taken at once
     axi_read('h000);
-    axi_write('h00C, 32'h1234);
+    if (first_write) begin
+      axi_write('h00C, 32'h1234);
+    end else begin
+      axi_read('h00C);
+      axi_read('h034);
+    end
     valid_rate = 100;
     first_accept_cycle = -1;
     @(posedge clk);
@@ -961,6 +972,31 @@ module tb_host_if;
       fail($sformatf("first access taken at cycle %0d, reset released at %0d",
                      first_accept_cycle, release_cycle));
     valid_rate = 70;
+  endtask
+
+  // ENGINES reads 2, and a write to it answers OKAY and changes nothing, also when a
+  // read is accepted in the same cycle
+  task automatic engines_test();
+    bit [31:0] value;
+    read_value('h034, value);
+    checks++;
+    if (value != MAP_ENGINES) fail($sformatf("ENGINES read 0x%08x", value));
+    axi_write('h034, 32'hFFFF_FFFF);
+    settle_bfm();
+    axi_write('h034, $urandom, 4'($urandom));
+    settle_bfm();
+    valid_rate = 100;
+    axi_write('h034, 32'h0000_0000);
+    axi_read('h034);
+    settle_bfm();
+    valid_rate = 70;
+    checks++;
+    if (last_rdata != MAP_ENGINES || last_err) fail("ENGINES changed by a write");
+    axi_read('h000);
+    axi_read('h004);
+    axi_read('h00C);
+    settle_bfm();
+    check_outputs();
   endtask
 
   task automatic doorbell_test(input int t, input int rounds);
@@ -1194,6 +1230,7 @@ module tb_host_if;
     repeat (2) @(posedge clk);
     block_reset(5);
     $display("host_if: reset and first access done");
+    engines_test();
 
     // Reset values of every register
     for (int addr = 0; addr < 'h500; addr += 4) axi_read(addr);
@@ -1283,6 +1320,12 @@ module tb_host_if;
       settle_bfm();
       check_outputs();
     end
+
+    // QUANTUM and ENGINES read straight after a block reset, before any write
+    block_reset(3, 1'b0);
+    check_outputs();
+    engines_test();
+    $display("host_if: QUANTUM reset value and ENGINES checked, %0d checks", checks);
 
     if (errors != 0) $fatal(1, "host_if: %0d errors", errors);
     $display("PASS host_if (%0d checks, %0d responses, %0d records, %0d drops)", checks,

@@ -65,6 +65,23 @@ package job_fetch_ref_pkg;
     return $urandom_range(hi, lo) * LANES;
   endfunction
 
+  // Cells or projection rows from lo to hi: often one, an odd count, the upper end or a
+  // multiple of LANES
+  function automatic int rand_units(int lo, int hi);
+    int pick;
+    int value;
+    if (hi <= lo) return lo;
+    pick = $urandom_range(0, 9);
+    if (pick == 0) return lo;
+    if (pick == 1) return hi;
+    if (pick <= 3) value = $urandom_range(hi, lo) | 1;
+    else if (pick <= 5) value = $urandom_range(hi, lo);
+    else value = LANES * $urandom_range(hi / LANES, (lo + LANES - 1) / LANES);
+    if (value > hi) value = hi;
+    if (value < lo) value = lo;
+    return value;
+  endfunction
+
   function automatic logic [31:0] rand_rq(bit used);
     logic [31:0] rq;
     rq = $urandom;
@@ -79,6 +96,8 @@ package job_fetch_ref_pkg;
     int rec;
     room = (MAX_COLS - in_width) / LANES;
     g.ltype = $urandom_range(3, 0);
+    // An input narrower than LANES leaves no valid k_x, so the layer needs an h part
+    if (in_width < LANES && g.ltype == 3) g.ltype = $urandom_range(2, 0);
     g.type_reserved = 0;
     g.gate_fmt = $urandom_range(1, 0);
     g.proj_fmt = $urandom_range(1, 0);
@@ -88,23 +107,26 @@ package job_fetch_ref_pkg;
     g.k_p = 0;
     case (g.ltype)
       0, 2: begin
-        g.cells = rand_lanes(1, room);
+        g.cells = rand_units((in_width < LANES) ? LANES : 1, room * LANES);
         rec = g.cells;
       end
       1: begin
-        g.cells = rand_lanes(1, ((MAX_COLS < MAX_ROWS / 4) ? MAX_COLS : MAX_ROWS / 4) / LANES);
-        g.proj = rand_lanes(1, room);
+        g.cells = rand_units(LANES, (MAX_COLS < MAX_ROWS / 4) ? MAX_COLS : MAX_ROWS / 4);
+        g.proj = rand_units((in_width < LANES) ? LANES : 1, room * LANES);
         g.k_p = rand_lanes(1, g.cells / LANES);
         rec = g.proj;
       end
       default: begin
-        g.cells = last ? rand_lanes(1, MAX_ROWS / LANES) : rand_lanes(1, MAX_COLS / LANES - 1);
+        g.cells = last ? rand_units(1, MAX_ROWS) : rand_units(1, MAX_COLS - LANES);
         rec = 0;
       end
     endcase
     g.k_x = rand_lanes(0, in_width / LANES);
     g.k_h = rand_lanes(0, rec / LANES);
-    if (g.k_x == 0 && g.k_h == 0) g.k_x = LANES;
+    if (g.k_x == 0 && g.k_h == 0) begin
+      if (in_width >= LANES) g.k_x = LANES;
+      else g.k_h = LANES;
+    end
     g.gate_wptr = rand_ptr();
     g.gate_bptr = rand_ptr();
     if (g.ltype == 1) begin
@@ -175,10 +197,9 @@ package job_fetch_ref_pkg;
     rows = (t <= 1) ? 4 * cells : ((t == 2) ? 3 * cells : cells);
     if (b[3:2] != 0) return FLD_TYPE;
     if (l == 0 && (in_width == 0 || in_width % LANES != 0)) return FLD_IN_WIDTH;
-    if (cells == 0 || cells % LANES != 0 || rows > MAX_ROWS || (t == 1 && cells > MAX_COLS))
-      return FLD_CELLS;
+    if (cells == 0 || rows > MAX_ROWS || (t == 1 && cells > MAX_COLS)) return FLD_CELLS;
     if (t == 1) begin
-      if (proj == 0 || proj % LANES != 0 || proj > MAX_ROWS) return FLD_PROJ;
+      if (proj == 0 || proj > MAX_ROWS) return FLD_PROJ;
     end else if (proj != 0) begin
       return FLD_PROJ;
     end
@@ -208,6 +229,18 @@ package job_fetch_ref_pkg;
     return (err == DE_WINDOW) ? ST_WINDOW : ST_BUS;
   endfunction
 
+  // Array cycles of a step on two engines: per matrix, the units of the busier engine
+  // times rows per unit times the passes over K or over the streams
+  function automatic longint ref_charge(int t, longint cells, longint proj, longint k_gate,
+                                        longint k_proj);
+    longint chunks, per_unit, charge;
+    chunks   = STREAMS / ((STREAMS < 16) ? STREAMS : 16);
+    per_unit = (t <= 1) ? 4 : ((t == 2) ? 3 : 1);
+    charge   = ((cells + 1) / 2) * per_unit * umax(k_gate / LANES, chunks);
+    if (t == 1) charge += ((proj + 1) / 2) * umax(k_proj / LANES, chunks);
+    return charge;
+  endfunction
+
   function automatic longint wbytes(longint rows, longint k, bit int4);
     return int4 ? (5 * rows * k) / 4 : 2 * rows * k;
   endfunction
@@ -219,7 +252,7 @@ package job_fetch_ref_pkg;
     expect_t e;
     logic [63:0] stream_bits;
     logic [63:0] model_ptr, input_ptr, output_ptr, state_ptr, scratch_ptr;
-    longint frames, layers, state_sum, out_sum, prev_base, chunks;
+    longint frames, layers, state_sum, out_sum, prev_base;
     int prev_out;
     field_e f;
 
@@ -296,7 +329,6 @@ package job_fetch_ref_pkg;
     state_sum = 0;
     out_sum = 0;
     prev_base = input_ptr;
-    chunks = STREAMS / ((STREAMS < 16) ? STREAMS : 16);
     for (int l = 0; l < int'(layers); l++) begin
       layer_bits_t b;
       layer_entry_t x;
@@ -351,8 +383,7 @@ package job_fetch_ref_pkg;
       for (int i = 0; i < 8; i++) x.gate_rq[i] = b[384+32*i+:32];
       x.proj_rq = b[671:640];
       x.out_rq = b[703:672];
-      x.charge =
-          CHARGE_W'(rows * umax((k_x + k_h) / LANES, chunks) + prows * umax(k_p / LANES, chunks));
+      x.charge = CHARGE_W'(ref_charge(t, cells, proj, k_x + k_h, k_p));
       x.step_bytes =
           STEP_BYTES_W'(wbytes(rows, k_x + k_h, b[4]) + 8 * rows + wbytes(prows, k_p, b[5]) +
                         8 * prows + 64 * (in_width + 2 * rec + out) + 256 * crec);

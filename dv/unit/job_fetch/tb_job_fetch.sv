@@ -170,6 +170,13 @@ module tb_job_fetch;
   int started_ok = 0;
   int started_after_reset = 0;
   int entries_checked = 0;
+
+  // Checked table entries of the shapes that split unevenly over the two engines
+  int one_cell_seen = 0;
+  int odd_cells_seen = 0;
+  int one_row_fc_seen = 0;
+  int one_proj_seen = 0;
+  int odd_proj_seen = 0;
   int holds_seen = 0;
   int rr_checks = 0;
   int max_fetches = 0;
@@ -286,11 +293,25 @@ module tb_job_fetch;
               2, 0
           ))
             0: g[l].cells = 0;
-            1: g[l].cells = g[l].cells + $urandom_range(LANES - 1, 1);
+            1: begin
+              // Gate rows just past 4,096, or H past MAX_COLS for a projected LSTM
+              case (g[l].ltype)
+                0: g[l].cells = MAX_ROWS / 4 + $urandom_range(LANES, 1);
+                1:
+                g[l].cells = ((MAX_COLS < MAX_ROWS / 4) ? MAX_COLS : MAX_ROWS / 4) +
+                    $urandom_range(LANES, 1);
+                2: g[l].cells = MAX_ROWS / 3 + $urandom_range(LANES, 1);
+                default: g[l].cells = MAX_ROWS + $urandom_range(LANES, 1);
+              endcase
+            end
             default: g[l].cells = MAX_ROWS + LANES;
           endcase
         end
-        MU_PROJ: g[l].proj = (g[l].ltype == 1) ? 0 : LANES * $urandom_range(4, 1);
+        MU_PROJ: begin
+          if (g[l].ltype != 1) g[l].proj = $urandom_range(4 * LANES, 1);
+          else if ($urandom_range(1, 0) != 0) g[l].proj = 0;
+          else g[l].proj = MAX_ROWS + $urandom_range(LANES, 1);
+        end
         MU_IN_REC: begin
           if (rec == 0) return 1'b0;
           g[l].in_width = MAX_COLS - rec + LANES;
@@ -829,6 +850,12 @@ module tb_job_fetch;
              ));
       end else begin
         entries_checked++;
+        if (data_entry.ltype != LT_FC && data_entry.cells == 1) one_cell_seen++;
+        if (data_entry.ltype == LT_FC && data_entry.cells == 1) one_row_fc_seen++;
+        if (data_entry.cells > 1 && data_entry.cells[0]) odd_cells_seen++;
+        if (data_entry.ltype == LT_PLSTM && data_entry.proj == 1) one_proj_seen++;
+        if (data_entry.ltype == LT_PLSTM && data_entry.proj > 1 && data_entry.proj[0])
+          odd_proj_seen++;
       end
     end else if (desc.rd_data_valid) begin
       fail("table read data without a read");
@@ -1023,6 +1050,15 @@ module tb_job_fetch;
     $display("job_fetch: %0d jobs started (%0d ok, %0d after reset), %0d table entries checked",
              started, started_ok, started_after_reset, entries_checked);
     $display("job_fetch: %0d of %0d directed cases checked", directed_checked, directed_posted);
+    $display(
+        "job_fetch: entries checked with one cell %0d, odd cells %0d, one FC row %0d, one projection row %0d, odd projection %0d",
+        one_cell_seen, odd_cells_seen, one_row_fc_seen, one_proj_seen, odd_proj_seen);
+    if (one_cell_seen == 0 || odd_cells_seen == 0 || one_row_fc_seen == 0 || one_proj_seen == 0 ||
+        odd_proj_seen == 0)
+      fail("a shape that splits unevenly over the engines was never checked");
+    // The model's charge of the reference step of the Scheduling section
+    if (LANES == 16 && STREAMS == 64 && ref_charge(int'(LT_PLSTM), 1024, 512, 256, 256) != 36864)
+      fail("reference step not charged 36,864 by the model");
     if (directed_checked != directed_posted) fail("directed cases lost");
     $display("job_fetch: %0d round-robin checks, %0d stream-group holds, at most %0d fetches",
              rr_checks, holds_seen, max_fetches);

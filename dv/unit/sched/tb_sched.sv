@@ -3,6 +3,7 @@ module tb_sched;
   import bnp_pkg::*;
 
   localparam int UNITS = STEP_UNITS;
+  localparam int SHARED_UNITS = int'(U_MAC);
   localparam int PICK_WINDOW = 24;
   localparam int HISTORY = 64;
   localparam int KILL_LIMIT = 12;
@@ -24,7 +25,10 @@ module tb_sched;
   bnp_dmactl_if dmactl ();
   bnp_cnt_if cnt ();
   bnp_cpl_if cpl ();
-  bnp_step_if step_if[UNITS] ();
+  bnp_step_if step_shared[SHARED_UNITS] ();
+  bnp_step_if step_mac[ENGINES] ();
+  bnp_step_if step_act[ENGINES] ();
+  bnp_step_if step_cell[ENGINES] ();
 
   bnp_sched u_dut (
       .clk       (clk),
@@ -36,12 +40,12 @@ module tb_sched;
       .dmactl    (dmactl),
       .cnt       (cnt),
       .cpl       (cpl),
-      .step_opbuf(step_if[U_OPBUF]),
-      .step_wdec (step_if[U_WDEC]),
-      .step_mac  (step_if[U_MAC]),
-      .step_act  (step_if[U_ACT]),
-      .step_cell (step_if[U_CELL]),
-      .step_state(step_if[U_STATE])
+      .step_opbuf(step_shared[U_OPBUF]),
+      .step_wdec (step_shared[U_WDEC]),
+      .step_mac  (step_mac),
+      .step_act  (step_act),
+      .step_cell (step_cell),
+      .step_state(step_shared[U_STATE])
   );
 
   // Unit side as arrays
@@ -54,15 +58,49 @@ module tb_sched;
   logic [UNITS-1:0] seen_kill_valid;
   logic [UNITS-1:0][TAG_W-1:0] seen_kill_tag;
 
-  for (genvar u = 0; u < UNITS; u++) begin : g_unit
-    assign step_if[u].cmd_ready = unit_cmd_ready[u];
-    assign step_if[u].done_valid = unit_done_valid[u];
-    assign step_if[u].done_tag = unit_done_tag[u];
-    assign step_if[u].done_status = unit_done_status[u];
-    assign seen_cmd_valid[u] = step_if[u].cmd_valid;
-    assign seen_cmd[u] = step_if[u].cmd;
-    assign seen_kill_valid[u] = step_if[u].kill_valid;
-    assign seen_kill_tag[u] = step_if[u].kill_tag;
+  for (genvar u = 0; u < SHARED_UNITS; u++) begin : g_shared
+    assign step_shared[u].cmd_ready = unit_cmd_ready[u];
+    assign step_shared[u].done_valid = unit_done_valid[u];
+    assign step_shared[u].done_tag = unit_done_tag[u];
+    assign step_shared[u].done_status = unit_done_status[u];
+    assign seen_cmd_valid[u] = step_shared[u].cmd_valid;
+    assign seen_cmd[u] = step_shared[u].cmd;
+    assign seen_kill_valid[u] = step_shared[u].kill_valid;
+    assign seen_kill_tag[u] = step_shared[u].kill_tag;
+  end
+
+  // Engine e's units at U_MAC, U_ACT and U_CELL plus ENGINE_UNITS * e
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    localparam int MAC = int'(U_MAC) + ENGINE_UNITS * e;
+    localparam int ACT = int'(U_ACT) + ENGINE_UNITS * e;
+    localparam int CELL = int'(U_CELL) + ENGINE_UNITS * e;
+
+    assign step_mac[e].cmd_ready = unit_cmd_ready[MAC];
+    assign step_mac[e].done_valid = unit_done_valid[MAC];
+    assign step_mac[e].done_tag = unit_done_tag[MAC];
+    assign step_mac[e].done_status = unit_done_status[MAC];
+    assign seen_cmd_valid[MAC] = step_mac[e].cmd_valid;
+    assign seen_cmd[MAC] = step_mac[e].cmd;
+    assign seen_kill_valid[MAC] = step_mac[e].kill_valid;
+    assign seen_kill_tag[MAC] = step_mac[e].kill_tag;
+
+    assign step_act[e].cmd_ready = unit_cmd_ready[ACT];
+    assign step_act[e].done_valid = unit_done_valid[ACT];
+    assign step_act[e].done_tag = unit_done_tag[ACT];
+    assign step_act[e].done_status = unit_done_status[ACT];
+    assign seen_cmd_valid[ACT] = step_act[e].cmd_valid;
+    assign seen_cmd[ACT] = step_act[e].cmd;
+    assign seen_kill_valid[ACT] = step_act[e].kill_valid;
+    assign seen_kill_tag[ACT] = step_act[e].kill_tag;
+
+    assign step_cell[e].cmd_ready = unit_cmd_ready[CELL];
+    assign step_cell[e].done_valid = unit_done_valid[CELL];
+    assign step_cell[e].done_tag = unit_done_tag[CELL];
+    assign step_cell[e].done_status = unit_done_status[CELL];
+    assign seen_cmd_valid[CELL] = step_cell[e].cmd_valid;
+    assign seen_cmd[CELL] = step_cell[e].cmd;
+    assign seen_kill_valid[CELL] = step_cell[e].kill_valid;
+    assign seen_kill_tag[CELL] = step_cell[e].kill_tag;
   end
 
   // Test settings
@@ -80,6 +118,11 @@ module tb_sched;
   int latency_cap = 60;
   int big_charge_permille = 0;
   int busy_tail = 20;
+  int unit_skew = 0;
+  int straggle_permille = 0;
+  int straggle_min = 50;
+  int straggle_max = 150;
+  int idle_engine_permille = 0;
   int cpl_ready_permille = 800;
   bit units_hold = 1'b0;
   int desc_ready_permille = 900;
@@ -188,6 +231,12 @@ module tb_sched;
   int next_tenant = -1;
   int next_others = 0;
   int next_first = -1;
+
+  // Report order across the nine units
+  bit [UNITS-1:0] last_reporters = '0;
+  bit [UNITS-1:0] straggler_units = '0;
+  int straggler_dispatches = 0;
+  int kills_seen = 0;
 
   function automatic bit vtime_before(input logic [VTIME_W-1:0] a, input logic [VTIME_W-1:0] b);
     logic [VTIME_W-1:0] diff;
@@ -378,6 +427,8 @@ module tb_sched;
     bit matched;
     logic [VTIME_W-1:0] start;
     logic [AXI_ADDR_W-1:0] x_expect, out_expect;
+    int base, straggler;
+    bit idle_engine;
     c = seen_cmd[0];
     for (int u = 1; u < UNITS; u++) begin
       if (!seen_cmd_valid[u] || (seen_cmd[u] != c)) fail("units saw different commands");
@@ -483,14 +534,26 @@ module tb_sched;
     tag_failed_m[c.tag] = 1'b0;
     tag_killed_m[c.tag] = 1'b0;
     tag_kill_wait[c.tag] = 0;
+    // Unit latencies of this step: a common part from the charge, a skew per unit, at
+    // times one straggler, and at times an idle second engine, as with a single unit
+    base = (int'(e.charge) / latency_div < latency_cap) ? int'(e.charge) / latency_div : latency_cap;
+    straggler = chance(straggle_permille) ? urange(0, UNITS - 1) : -1;
+    idle_engine = chance(idle_engine_permille);
+    for (int k = 0; k < STEP_TAGS; k++) begin
+      if (tag_busy_m[k] && $countones(tag_reported_m[k]) == UNITS - 1) begin
+        straggler_dispatches++;
+        straggler_units |= ~tag_reported_m[k];
+      end
+    end
     for (int u = 0; u < UNITS; u++) begin
       int q;
       q = queue_count[u];
       if (q >= 2) fail("unit queue overflow");
       else begin
-        queue_tag[u][q] = int'(c.tag);
-        queue_left[u][q] = ((int'(e.charge) / latency_div < latency_cap) ? int'(e.charge) / latency_div
-            : latency_cap) + urange(0, latency_jitter);
+        queue_tag[u][q]  = int'(c.tag);
+        queue_left[u][q] = base + urange(0, latency_jitter) + urange(0, unit_skew);
+        if (idle_engine && u >= int'(U_MAC) + ENGINE_UNITS) queue_left[u][q] = urange(0, 2);
+        if (u == straggler) queue_left[u][q] += urange(straggle_min, straggle_max);
         queue_status[u][q] = ST_OK;
         queue_killed[u][q] = 1'b0;
         if (chance(err_permille)) begin
@@ -551,6 +614,9 @@ module tb_sched;
       if (tag_busy_m[k] && (&tag_reported_m[k])) begin
         int s;
         s = tag_slot_m[k];
+        for (int u = 0; u < UNITS; u++) begin
+          if (unit_done_valid[u] && unit_done_tag[u] == TAG_W'(k)) last_reporters[u] = 1'b1;
+        end
         tag_busy_m[k] = 1'b0;
         tag_free_cycle[k] = cycle;
         in_flight_m[s][tag_layer_m[k]] = 1'b0;
@@ -565,6 +631,7 @@ module tb_sched;
     if (seen_kill_valid[0]) begin
       int k;
       k = int'(seen_kill_tag[0]);
+      kills_seen++;
       for (int u = 1; u < UNITS; u++) begin
         if (!seen_kill_valid[u] || seen_kill_tag[u] != seen_kill_tag[0])
           fail("kill not sent to all units");
@@ -1084,6 +1151,8 @@ module tb_sched;
     charge_min = 100;
     charge_max = 3000;
     big_charge_permille = 100;
+    unit_skew = 30;
+    idle_engine_permille = 150;
     for (int t = 0; t < TENANTS; t++) set_tenant(t, urange(1, 255), 12, 1, 4, 1, 6, 0, 40);
     phase_run = 1'b1;
     for (int round = 0; round < 6; round++) begin
@@ -1131,6 +1200,33 @@ module tb_sched;
              jobs_started, jobs_ended, jobs_failed, jobs_aborted, jobs_silent, dispatch_count);
     if (jobs_failed == 0 || jobs_aborted == 0 || jobs_silent == 0)
       fail("random phase missed a case");
+    $display("random: %0d kills, last report of a step came from units %b", kills_seen,
+             last_reporters);
+    if (kills_seen == 0) fail("random phase sent no kill");
+    if (last_reporters != '1) fail("not every unit was the last to report a step");
+
+    // One unit of every step reports long after the other eight, so the scheduler
+    // must hold the tag and the board until that ninth report
+    phase_name = "straggler";
+    err_permille = 2;
+    bad_permille = 0;
+    big_charge_permille = 0;
+    unit_skew = 10;
+    idle_engine_permille = 0;
+    straggle_permille = 1000;
+    straggler_dispatches = 0;
+    straggler_units = '0;
+    clear_tenants();
+    for (int t = 0; t < 4; t++) set_tenant(t, 4, MAX_TENANT_JOBS, 1, 3, 4, 12, 0, 20);
+    repeat (30000) @(posedge clk);
+    drain(PHASE_LIMIT);
+    $display("straggler: %0d dispatches while a step waited for its ninth report, stragglers %b",
+             straggler_dispatches, straggler_units);
+    if (straggler_dispatches < 20)
+      fail($sformatf("only %0d dispatches behind a straggler", straggler_dispatches));
+    if (straggler_units != '1) fail("not every unit was a straggler at a dispatch");
+    straggle_permille = 0;
+    unit_skew = 0;
 
     // Short aborts of backlogged tenants: nothing of theirs may go out meanwhile
     phase_name = "abort";
