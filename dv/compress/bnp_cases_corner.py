@@ -24,7 +24,7 @@ CARRY_RESET_MASK = 0x5A
 
 
 def small():
-    """pnr LSTM layer of 64 rows x 8 groups, 512 array cycles per step."""
+    """pnr LSTM layer of 64 rows x 8 groups, 32 rows on each engine: 256 array cycles per step."""
     return bc.lstm(16, 16, 16, 16)
 
 
@@ -68,7 +68,7 @@ def window_edge(case):
 
 def reset_writes(case):
     case.tenant(RESET_SUBJECT)
-    model_ptr, layers = case.model(RESET_SUBJECT, [bc.step_2k()])
+    model_ptr, layers = case.model(RESET_SUBJECT, [bc.step_1k()])
     bc.job_set(case, RESET_SUBJECT, model_ptr, layers, 2, 8)
     case.tenant(RESET_NEIGHBOUR)
     model_ptr, layers = case.model(RESET_NEIGHBOUR, [small()])

@@ -112,12 +112,12 @@ def sparse_matrix(rng, rows, parts, fmt, lanes, gate_count):
     base = 0
     for part, (width, k, gain) in enumerate(parts):
         dense = rng.normal(0.0, 1.0, size=(rows, width))
-        part_columns, part_values = prune_part(dense, k, lanes, rng)
+        part_columns, part_values = prune_part(dense, base, k, lanes, rng)
         part_values = part_values * gain / np.sqrt(np.mean(part_values ** 2) * k)
         quantized = np.zeros(part_values.shape, dtype=np.int64)
         for gate in range(gate_count):
             quantized[gate::gate_count], scales[gate, part] = quantize(part_values[gate::gate_count], fmt)
-        columns.append(part_columns + base)
+        columns.append(part_columns)
         values.append(quantized)
         base += width
     return Matrix(np.concatenate(columns, axis=1), np.concatenate(values, axis=1), fmt, parts[0][1]), scales

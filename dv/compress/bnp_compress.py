@@ -112,18 +112,25 @@ def pack_rq(pair):
     return (mult & 0xFFFF) | ((shift & 0x3F) << 16)
 
 
-def prune_part(weights, k, lanes, rng=None):
-    """Keep k entries per row, k / lanes per bank, largest magnitude first."""
-    rows, cols = weights.shape
+def prune_part(weights, base, k, lanes, rng=None):
+    """Keep k entries per row, k / lanes per bank, largest magnitude first.
+
+    The part covers columns base to base + width - 1, which need not start or end on a bank
+    boundary, and the columns come back absolute."""
+    rows, width = weights.shape
     per_bank = k // lanes
-    banked = np.abs(weights).reshape(rows, cols // lanes, lanes)
+    magnitude = np.abs(weights)
     if rng is not None:
-        banked = banked + rng.random(banked.shape) * 1e-9
-    order = np.argsort(-banked, axis=1, kind="stable")[:, :per_bank, :]
-    order = np.sort(order, axis=1)
-    columns = order * lanes + np.arange(lanes)[None, None, :]
-    values = np.take_along_axis(weights, columns.reshape(rows, -1), axis=1)
-    return columns, values.reshape(rows, per_bank, lanes)
+        magnitude = magnitude + rng.random((rows, width)) * 1e-9
+    local = np.zeros((rows, per_bank, lanes), dtype=np.int64)
+    for bank in range(lanes):
+        candidates = np.array([index for index in range(width) if (base + index) % lanes == bank], dtype=np.int64)
+        if len(candidates) < per_bank:
+            raise ValueError(f"{k} nonzeros per row do not fit {width} columns from {base}")
+        order = np.argsort(-magnitude[:, candidates], axis=1, kind="stable")[:, :per_bank]
+        local[:, :, bank] = candidates[np.sort(order, axis=1)]
+    values = np.take_along_axis(weights, local.reshape(rows, -1), axis=1)
+    return local + base, values.reshape(rows, per_bank, lanes)
 
 
 def quantize(values, fmt):
@@ -155,8 +162,8 @@ def build_matrix(rng, rows, part_widths, part_ks, fmt, lanes, gate_count, gain, 
             float_parts.append(None)
             continue
         dense = rng.normal(0.0, gain / math.sqrt(max(sum(part_ks), 1)), size=(rows, width))
-        columns, values = prune_part(dense, k, lanes, rng)
-        column_parts.append(columns + base)
+        columns, values = prune_part(dense, base, k, lanes, rng)
+        column_parts.append(columns)
         float_parts.append(values)
         base += width
     scales = np.zeros((gate_count, len(part_widths)))
@@ -306,8 +313,11 @@ def make_layer(rng, lanes, spec, in_scale, wild=False):
         if layer_type in (LSTM, PLSTM):
             float_bias[1::4] += 1.0
         gate_of_row = np.arange(rows) % gate_count
-        unit_x = scales[gate_of_row, 0] * in_scale
-        bias_x = np.rint(float_bias / unit_x).astype(np.int64)
+        if kx:
+            unit_x = scales[gate_of_row, 0] * in_scale
+            bias_x = np.rint(float_bias / unit_x).astype(np.int64)
+        else:
+            bias_x = np.zeros(rows, dtype=np.int64)
         if recurrent and kh:
             unit_h = scales[gate_of_row, 1] * H_SCALE
             bias_h = np.rint(rng.normal(0.0, 0.05, size=rows) / unit_h).astype(np.int64)
@@ -585,10 +595,10 @@ def validate(job, layers, lanes, streams, max_cols):
             return 0x20, index
         if index == 0 and (width_in == 0 or width_in % lanes):
             return 0x21, index
-        if cells == 0 or cells % lanes or cells * GATES[kind] > 4096 or (kind == PLSTM and cells > max_cols):
+        if cells == 0 or cells * GATES[kind] > 4096 or (kind == PLSTM and cells > max_cols):
             return 0x22, index
         if kind == PLSTM:
-            if proj == 0 or proj % lanes or proj > 4096:
+            if proj == 0 or proj > 4096:
                 return 0x23, index
         elif proj:
             return 0x23, index
@@ -752,6 +762,24 @@ def run_job(image, desc_addr, lanes, streams, max_cols):
     return record
 
 
+def job_charge(image, desc_addr, lanes, streams):
+    """Array cycles of a job: per step and matrix, the larger engine's share of the units, times
+    the rows of a unit and the cycles of a row."""
+    raw = int.from_bytes(image.read(desc_addr, 64), "little")
+    frames, model_ptr = field(raw, 48, 8), field(raw, 192, 64)
+    header = int.from_bytes(image.read(model_ptr, 64), "little")
+    per_stream = streams // min(16, streams)
+    total = 0
+    for index in range(field(header, 64, 8)):
+        layer = parse_layer(image.read(model_ptr + 64 + 128 * index, 128))
+        matrices = [(layer["H"], GATES[layer["type"]], layer["kx"] + layer["kh"])]
+        if layer["type"] == PLSTM:
+            matrices.append((layer["P"], 1, layer["kp"]))
+        for units, rows_per_unit, k in matrices:
+            total += frames * -(-units // 2) * rows_per_unit * max(k // lanes, per_stream)
+    return total
+
+
 # Cases
 
 
@@ -846,6 +874,9 @@ class Case:
                 record = run_job(result, entry["desc"], self.lanes, self.streams, self.max_cols)
                 lines.append(f"expect {record['job_id']:x} {record['status']} {record['field']:x} "
                              f"{record['layer']} {record['frame']}")
+                if record["status"] == ST_OK:
+                    lines.append(f"charge {record['job_id']:x} "
+                                 f"{job_charge(result, entry['desc'], self.lanes, self.streams)}")
             result.save(os.path.join(directory, f"{name}.exp"), note + ", expected by the integer model")
         with open(os.path.join(directory, f"{name}.jobs"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
@@ -965,15 +996,54 @@ def random_spec(rng, lanes, max_cols, width_in, kind, fmt, proj_fmt):
     return lstm(width_in, cells, pick_k(width_in), pick_k(cells), fmt)
 
 
-def random_model(case, rng, kinds=(LSTM, PLSTM, FC)):
+def random_odd_spec(rng, lanes, max_cols, width_in, kind, fmt, proj_fmt):
+    """Random layer of any cell count and projection width, which the two engines deal unevenly.
+
+    A part narrower than LANES gets K = 0, and a layer whose input is narrower than LANES is made
+    recurrent, so that every row still has a group."""
+    def pick_k(limit):
+        return lanes * int(rng.integers(1, limit // lanes + 1)) if limit >= lanes else 0
+
+    def odd_count(limit):
+        choices = [1, 2, 3, lanes - 1, lanes + 1, 2 * lanes + 1, int(rng.integers(1, 4 * lanes + 1))]
+        return max(1, min(limit, int(rng.choice(choices))))
+
+    room = max_cols - width_in
+    if width_in < lanes and kind == FC:
+        kind = int(rng.choice([LSTM, GRU]))
+    if kind == PLSTM:
+        cells = max(lanes, odd_count(min(max_cols, 4 * lanes)))
+        proj = odd_count(room)
+        kx = pick_k(width_in)
+        kh = pick_k(proj) if kx == 0 or rng.random() < 0.8 else 0
+        if kx + kh == 0:
+            return random_odd_spec(rng, lanes, max_cols, width_in, LSTM, fmt, proj_fmt)
+        return plstm(width_in, cells, proj, kx, kh, pick_k(cells), fmt, proj_fmt)
+    cells = odd_count(room if kind != FC else 4 * lanes)
+    if kind == FC:
+        return fc(width_in, cells, pick_k(width_in), int(rng.integers(0, 4)), fmt)
+    if width_in < lanes:
+        cells = max(cells, lanes)
+    kx = pick_k(width_in)
+    kh = pick_k(cells) if kx == 0 or rng.random() < 0.8 else 0
+    if kx + kh == 0:
+        kh = lanes
+        cells = max(cells, lanes)
+    if kind == GRU:
+        return gru(width_in, cells, kx, kh, fmt)
+    return lstm(width_in, cells, kx, kh, fmt)
+
+
+def random_model(case, rng, kinds=(LSTM, PLSTM, FC), odd=False):
     lanes, max_cols = case.lanes, case.max_cols
     width_in = lanes * int(rng.integers(1, 5))
     specs = []
+    pick_spec = random_odd_spec if odd else random_spec
     for _ in range(int(rng.integers(1, 4))):
         kind = int(rng.choice(kinds))
-        spec = random_spec(rng, lanes, max_cols, width_in, kind, int(rng.integers(0, 2)), int(rng.integers(0, 2)))
+        spec = pick_spec(rng, lanes, max_cols, width_in, kind, int(rng.integers(0, 2)), int(rng.integers(0, 2)))
         specs.append(spec)
-        width_in = widths(kind, spec["H"], spec.get("P", 0))[1]
+        width_in = widths(spec["type"], spec["H"], spec.get("P", 0))[1]
         if width_in + lanes > max_cols:
             break
     return specs
@@ -999,7 +1069,7 @@ def case_random_jobs(seed=71, size="pnr", count=12):
     return case
 
 
-def case_refcheck(seed, size, count):
+def case_refcheck(seed, size, count, odd=False):
     """Random jobs for the model cross-check, including invalid descriptors and bad rows."""
     case = Case(size, seed)
     rng = case.rng
@@ -1008,7 +1078,7 @@ def case_refcheck(seed, size, count):
     for index in range(count):
         wild = bool(index % 3 == 1)
         kinds = (LSTM, PLSTM, GRU, FC)
-        specs = random_model(case, rng, kinds)
+        specs = random_model(case, rng, kinds, odd)
         faults = None
         overrides = {}
         mode = index % 10
@@ -1068,14 +1138,19 @@ def job_set(case, tenant, model_ptr, layers, count, frames, first_group=0, batch
     return input_ptr
 
 
-def step_2k():
-    """pnr LSTM layer whose step charges 128 rows x 16 groups = 2,048 array cycles."""
+def step_1k():
+    """pnr LSTM layer of 128 rows of 16 groups, 64 rows on each engine: 1,024 array cycles a step."""
     return lstm(32, 32, 32, 32)
 
 
-def step_2112():
-    """pnr LSTM layer whose step charges 96 rows x 22 groups = 2,112 array cycles."""
+def step_1056():
+    """pnr LSTM layer of 96 rows of 22 groups, 48 rows on each engine: 1,056 array cycles a step."""
     return lstm(64, 24, 64, 24)
+
+
+def step_2112():
+    """pnr LSTM layer of 192 rows of 22 groups, 96 rows on each engine: 2,112 array cycles a step."""
+    return lstm(64, 48, 64, 24)
 
 
 def relocate_gate_weights(case, model_ptr, layers, index, pointer):
@@ -1088,7 +1163,7 @@ def case_isolation(seed=81):
     """Tenants 6 and 11 run while tenant 3 draws every kind of fault, then is reset."""
     case = Case("pnr", seed)
     case.tenant(6)
-    model_a, layers_a = case.model(6, [step_2k()])
+    model_a, layers_a = case.model(6, [step_1k()])
     job_set(case, 6, model_a, layers_a, 6, 6)
     case.tenant(11)
     model_b, layers_b = case.model(11, [gru(32, 32, 16, 32)])
@@ -1102,7 +1177,7 @@ def case_isolation(seed=81):
     format_ptr, format_layers = case.model(3, [lstm(16, 16, 16, 16)],
                                            faults={("gate", 0): {"eor_errors": [2 * per_row + 1]}})
     job_set(case, 3, format_ptr, format_layers, 1, 2, first_group=1, batch=2)
-    model_o, layers_o = case.model(3, [step_2k()])
+    model_o, layers_o = case.model(3, [step_1k()])
     job_set(case, 3, model_o, layers_o, 1, 2, first_group=2, batch=3)
     job_set(case, 3, model_o, layers_o, 1, 2, first_group=3, batch=4)
     job_set(case, 3, model_o, layers_o, 2, 32, first_group=4, batch=5)
@@ -1116,11 +1191,11 @@ def case_slverr_ordering(seed=82):
     case.tenant(2)
     long_ptr, long_layers = case.model(2, [lstm(64, 128, 16, 16)])
     job_set(case, 2, long_ptr, long_layers, 1, 2, first_group=0, batch=0)
-    short_ptr, short_layers = case.model(2, [step_2k()])
+    short_ptr, short_layers = case.model(2, [step_1k()])
     job_set(case, 2, short_ptr, short_layers, 1, 4, first_group=1, batch=0)
     job_set(case, 2, short_ptr, short_layers, 1, 2, first_group=2, batch=1)
     case.tenant(7)
-    model_u, layers_u = case.model(7, [step_2k()])
+    model_u, layers_u = case.model(7, [step_1k()])
     shared = job_set(case, 7, model_u, layers_u, 4, 4, first_group=0, batch=0)
     job_set(case, 7, model_u, layers_u, 4, 4, first_group=4, batch=1, input_ptr=shared)
     return case
@@ -1131,7 +1206,7 @@ def case_cpl_ring_full(seed=83):
     case = Case("pnr", seed)
     case.tenant(4, jobs_max=15)
     case.tenants[4]["cring_size"] = 4
-    model_c, layers_c = case.model(4, [step_2k()])
+    model_c, layers_c = case.model(4, [step_1k()])
     job_set(case, 4, model_c, layers_c, 10, 2)
     case.tenant(9)
     model_d, layers_d = case.model(9, [gru(32, 32, 16, 32)])
@@ -1164,7 +1239,8 @@ def case_fairness(seed=84):
 
 
 def case_bucket_limit(seed=85):
-    """Tenants 1, 2 and 3 backlogged on the same step size."""
+    """Tenants 1, 2 and 3 backlogged on the same step size, long enough that six jobs of 64
+    frames outlast the measurement."""
     case = Case("pnr", seed)
     for tenant in (1, 2, 3):
         case.tenant(tenant)
@@ -1177,16 +1253,16 @@ def case_tenant_ctrl(seed=86):
     """Tenant 0 runs throughout while tenants 5, 10 and 13 are drained, aborted and reset."""
     case = Case("pnr", seed)
     case.tenant(0, jobs_max=15)
-    model_ptr, layers = case.model(0, [step_2k()])
+    model_ptr, layers = case.model(0, [step_1k()])
     job_set(case, 0, model_ptr, layers, 12, 12)
     case.tenant(5)
     model_ptr, layers = case.model(5, [gru(32, 32, 16, 32)])
     job_set(case, 5, model_ptr, layers, 6, 6, batch=1)
     case.tenant(10)
-    model_ptr, layers = case.model(10, [step_2k()])
+    model_ptr, layers = case.model(10, [step_1k()])
     job_set(case, 10, model_ptr, layers, 5, 16, batch=2)
     case.tenant(13)
-    model_ptr, layers = case.model(13, [step_2k()])
+    model_ptr, layers = case.model(13, [step_1k()])
     job_set(case, 13, model_ptr, layers, 2, 24, batch=3)
     job_set(case, 13, model_ptr, layers, 1, 3, first_group=2, batch=4)
     return case
@@ -1207,8 +1283,8 @@ def case_sixteen_tenants(seed=88):
     models = {}
     for tenant in range(16):
         case.tenant(tenant)
-        models[tenant] = case.model(tenant, [step_2112()])
-    deny_ptr, deny_layers = case.model(9, [step_2112()])
+        models[tenant] = case.model(tenant, [step_1056()])
+    deny_ptr, deny_layers = case.model(9, [step_1056()])
     relocate_gate_weights(case, deny_ptr, deny_layers, 0, models[4][1][0]["gate_wptr"])
     for tenant in range(16):
         model_ptr, layers = models[tenant]
@@ -1259,6 +1335,7 @@ def main():
     check.add_argument("--size", choices=sorted(SIZES), default="pnr")
     check.add_argument("--count", type=int, default=20)
     check.add_argument("--name", default="refcheck")
+    check.add_argument("--odd", action="store_true", help="cell counts and projection widths of any size")
     table = sub.add_parser("table", help="print the activation tables")
     args = parser.parse_args()
 
@@ -1271,7 +1348,7 @@ def main():
     elif args.command == "ref_step":
         case_ref_step(jobs=args.jobs).save(args.out, args.name)
     elif args.command == "refcheck":
-        case_refcheck(args.seed, args.size, args.count).save(args.out, args.name, expect=True)
+        case_refcheck(args.seed, args.size, args.count, args.odd).save(args.out, args.name, expect=True)
     elif args.command == "table":
         for k in range(129):
             print(k, SIGMOID_TABLE[k], TANH_TABLE[k])

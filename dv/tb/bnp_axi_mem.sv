@@ -94,6 +94,8 @@ module bnp_axi_mem (
   addr_t hold_last = 0;
   // ARREADY stays low while ar_closed is set, so read requests gather in the master
   bit ar_closed = 0;
+  // Extra latency of every read burst of an ID, on top of the drawn one
+  int read_delay[IDS] = '{default: 0};
   // Latencies, back-pressure and the order of ready IDs come from this stream alone
   bnp_random stream = new(64'h6D65_6D00_0000_0001);
 
@@ -253,7 +255,7 @@ module bnp_axi_mem (
       burst.id = arid;
       burst.addr = addr_t'(araddr);
       burst.len = int'(arlen);
-      burst.ready_cycle = cycle + latency();
+      burst.ready_cycle = cycle + latency() + longint'(read_delay[arid]);
       burst.beat = 0;
       check_address("AR", burst.addr, burst.len, arsize, arburst, arcache, arprot);
       for (int beat = 0; beat <= burst.len; beat++) begin

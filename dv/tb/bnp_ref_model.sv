@@ -20,6 +20,9 @@ package bnp_ref_pkg;
   localparam int ST_FORMAT = 4;
   localparam int ST_ABORTED = 5;
 
+  localparam int ENGINES = 2;
+  localparam int QUANTUM_RESET = 36_864;
+
   localparam int OUT_RQ = 9;
   localparam int PROJ_RQ = 8;
   localparam longint unsigned POINTER_LIMIT = 64'h100_0000_0000;
@@ -209,12 +212,11 @@ package bnp_ref_pkg;
         failing_layer = index;
         if (layer.reserved_type != 0) return 'h20;
         if (index == 0 && (layer.width_in == 0 || multiple_bad(layer.width_in))) return 'h21;
-        if (layer.cells == 0 || multiple_bad(layer.cells) || layer.cells * gates(layer) > 4096 ||
-            (layer.kind == PLSTM && layer.cells > max_cols)) begin
+        if (layer.cells == 0 || layer.cells * gates(layer) > 4096 || (layer.kind == PLSTM && layer.cells > max_cols)) begin
           return 'h22;
         end
         if (layer.kind == PLSTM) begin
-          if (layer.proj == 0 || multiple_bad(layer.proj) || layer.proj > 4096) return 'h23;
+          if (layer.proj == 0 || layer.proj > 4096) return 'h23;
         end else if (layer.proj != 0) begin
           return 'h23;
         end
@@ -392,11 +394,20 @@ package bnp_ref_pkg;
       return ST_OK;
     endfunction
 
-    // Array cycles of one step of a matrix
-    function automatic longint matrix_charge(int rows, int k);
+    // Array cycles of one step of a matrix. Its units (cells of a gate matrix, rows of an FC or
+    // projection matrix) are dealt to the engines in turn, so the engine with the most units sets
+    // the time.
+    function automatic longint matrix_charge(int units, int rows_per_unit, int k);
       int per_group = k / lanes;
       int per_stream = streams / (streams < 16 ? streams : 16);
-      return longint'(rows) * longint'(per_group > per_stream ? per_group : per_stream);
+      longint engine_units = (longint'(units) + ENGINES - 1) / ENGINES;
+      return engine_units * longint'(rows_per_unit) * longint'(per_group > per_stream ? per_group : per_stream);
+    endfunction
+
+    function automatic longint step_charge(layer_t layer);
+      longint total = matrix_charge(layer.cells, gates(layer), layer.k_x + layer.k_h);
+      if (layer.kind == PLSTM) total += matrix_charge(layer.proj, 1, layer.k_p);
+      return total;
     endfunction
 
     function automatic void add_region(ref region_t regions[$], input addr_t first, input longint bytes,
@@ -547,8 +558,7 @@ package bnp_ref_pkg;
       foreach (layers[index]) begin
         layer_t layer = layers[index];
         layout_t place = layout[index];
-        charge += longint'(job.frames) * matrix_charge(layer.cells * gates(layer), layer.k_x + layer.k_h);
-        if (layer.kind == PLSTM) charge += longint'(job.frames) * matrix_charge(layer.proj, layer.k_p);
+        charge += longint'(job.frames) * step_charge(layer);
         for (int frame = 0; frame < job.frames; frame++) begin
           run_step(job, layer, gate_matrix[index], proj_matrix[index], frame,
                    place.x_base + addr_t'(frame * place.x_frame), place.h_base, place.c_base,

@@ -94,6 +94,10 @@ static const struct entry fixed[] = {
     {"ST_BUS", BNP_ST_BUS},
     {"ST_FORMAT", BNP_ST_FORMAT},
     {"ST_ABORTED", BNP_ST_ABORTED},
+#ifdef BNP_ENGINES
+    {"ENGINES", BNP_ENGINES},
+    {"ENGINES_VALUE", BNP_ENGINES_VALUE},
+#endif
 };
 
 #ifdef __cplusplus

@@ -210,6 +210,7 @@ package bnp_tb_pkg;
     tenant_t tenants[$];
     job_entry_t jobs[$];
     cpl_t expects[$];
+    longint charges[int unsigned];
 
     function automatic int load(string path);
       int handle;
@@ -246,6 +247,11 @@ package bnp_tb_pkg;
             return parse_error(path, text, handle);
           end
           expects.push_back(entry);
+        end else if (kind == "charge") begin
+          int unsigned job_id;
+          longint cycles;
+          if ($sscanf(text, "%s %h %d", kind, job_id, cycles) != 3) return parse_error(path, text, handle);
+          charges[job_id] = cycles;
         end else begin
           return parse_error(path, text, handle);
         end

@@ -236,13 +236,74 @@ module bnp_top_cov;
     }
   endgroup
 
+  // How a step's units fall on the two engines, and which engine waits at the merge
+  localparam int UNITS_NONE = 0;
+  localparam int UNITS_ONE = 1;
+  localparam int UNITS_ODD = 2;
+  localparam int UNITS_EVEN = 3;
+
+  int gate_units_class;
+  int proj_units_class;
+  int waiting_engine;
+
+  covergroup cg_engines;
+    cp_gate_units: coverpoint gate_units_class {
+      bins one = {UNITS_ONE};
+      bins odd = {UNITS_ODD};
+      bins even = {UNITS_EVEN};
+    }
+    cp_proj_units: coverpoint proj_units_class {
+      bins none = {UNITS_NONE};
+      bins one = {UNITS_ONE};
+      bins odd = {UNITS_ODD};
+      bins even = {UNITS_EVEN};
+    }
+  endgroup
+
+  covergroup cg_merge_wait;
+    cp_engine: coverpoint waiting_engine {
+      bins engine_0 = {0};
+      bins engine_1 = {1};
+    }
+  endgroup
+
+  function automatic int units_class(int units);
+    if (units == 0) return UNITS_NONE;
+    if (units == 1) return UNITS_ONE;
+    return units % 2 != 0 ? UNITS_ODD : UNITS_EVEN;
+  endfunction
+
   cg_layer layer_cov = new;
+  cg_engines engines_cov = new;
+  cg_merge_wait merge_wait_cov = new;
   cg_job job_cov = new;
   cg_completion completion_cov = new;
   cg_fault fault_cov = new;
   cg_reset reset_cov = new;
   cg_backpressure backpressure_cov = new;
   cg_tenant_command command_cov = new;
+
+  // Done reports of every unit, the engine units of engine e at U_MAC + ENGINE_UNITS * e and up
+  logic [STEP_UNITS-1:0] unit_done_valid;
+  logic [STEP_UNITS-1:0][TAG_W-1:0] unit_done_tag;
+  logic [ENGINES-1:0] merge_wait;
+
+  assign unit_done_valid[U_OPBUF] = tb_top.dut.step_opbuf.done_valid;
+  assign unit_done_valid[U_WDEC] = tb_top.dut.step_wdec.done_valid;
+  assign unit_done_valid[U_STATE] = tb_top.dut.step_state.done_valid;
+  assign unit_done_tag[U_OPBUF] = tb_top.dut.step_opbuf.done_tag;
+  assign unit_done_tag[U_WDEC] = tb_top.dut.step_wdec.done_tag;
+  assign unit_done_tag[U_STATE] = tb_top.dut.step_state.done_tag;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    assign unit_done_valid[U_MAC+ENGINE_UNITS*e] = tb_top.dut.step_mac[e].done_valid;
+    assign unit_done_valid[U_ACT+ENGINE_UNITS*e] = tb_top.dut.step_act[e].done_valid;
+    assign unit_done_valid[U_CELL+ENGINE_UNITS*e] = tb_top.dut.step_cell[e].done_valid;
+    assign unit_done_tag[U_MAC+ENGINE_UNITS*e] = tb_top.dut.step_mac[e].done_tag;
+    assign unit_done_tag[U_ACT+ENGINE_UNITS*e] = tb_top.dut.step_act[e].done_tag;
+    assign unit_done_tag[U_CELL+ENGINE_UNITS*e] = tb_top.dut.step_cell[e].done_tag;
+    assign merge_wait[e] = tb_top.dut.col_bus[e].valid && !tb_top.dut.col_bus[e].ready;
+  end
 
   // Steps in flight by tag. A weight beat belongs to the oldest step the decoder has not
   // reported, because the decoder reports in command order and its beats return in order.
@@ -287,12 +348,8 @@ module bnp_top_cov;
     automatic logic [STEP_TAGS-1:0] weights_next = weights_seen;
     automatic logic [STEP_TAGS-1:0] decoder_next = decoder_done;
     automatic logic [STEP_TAGS-1:0][STEP_UNITS-1:0] reported_next = reported;
-    automatic logic [STEP_UNITS-1:0] done_valid;
-    automatic logic [STEP_UNITS-1:0][TAG_W-1:0] done_tag;
-    done_valid = {tb_top.dut.step_state.done_valid, tb_top.dut.step_cell.done_valid, tb_top.dut.step_act.done_valid,
-                  tb_top.dut.step_mac.done_valid, tb_top.dut.step_wdec.done_valid, tb_top.dut.step_opbuf.done_valid};
-    done_tag = {tb_top.dut.step_state.done_tag, tb_top.dut.step_cell.done_tag, tb_top.dut.step_act.done_tag,
-                tb_top.dut.step_mac.done_tag, tb_top.dut.step_wdec.done_tag, tb_top.dut.step_opbuf.done_tag};
+    automatic logic [STEP_UNITS-1:0] done_valid = unit_done_valid;
+    automatic logic [STEP_UNITS-1:0][TAG_W-1:0] done_tag = unit_done_tag;
     if (!tb_top.rst_n) begin
       live_next = '0;
     end else begin
@@ -337,6 +394,9 @@ module bnp_top_cov;
       else if (k == columns) k_class = K_DENSE;
       else k_class = K_MIDDLE;
       layer_cov.sample();
+      gate_units_class = units_class(int'(phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_GATE)));
+      proj_units_class = units_class(int'(phase_units(cmd.ltype, cmd.cells, cmd.proj, PH_PROJ)));
+      engines_cov.sample();
     end
   end
 
@@ -436,6 +496,20 @@ module bnp_top_cov;
     previous_abort_req <= tb_top.rst_n ? abort_req : '0;
     previous_drain_req <= tb_top.rst_n ? drain_req : '0;
     previous_enable <= tb_top.rst_n ? enable : '0;
+  end
+
+  // Merge waits, sampled on the first cycle of each
+  logic [ENGINES-1:0] previous_merge_wait = '0;
+
+  always @(posedge tb_top.clk) begin
+    automatic logic [ENGINES-1:0] waiting = (tb_top.rst_n && tb_top.axi_rst_n) ? merge_wait : '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (waiting[engine] && !previous_merge_wait[engine]) begin
+        waiting_engine = engine;
+        merge_wait_cov.sample();
+      end
+    end
+    previous_merge_wait <= waiting;
   end
 
   // Stalls, sampled on the first cycle of each. A gap from the memory model is a read burst or

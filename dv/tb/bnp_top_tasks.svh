@@ -163,11 +163,24 @@ function automatic int job_index(int tenant, int slot);
   return -1;
 endfunction
 
-// Byte ranges a job writes, from a model run on a scratch copy of the expected image
+// Byte ranges a job writes, from a model run on a scratch copy of the expected image. A job
+// that fails on a row of its weights may still have written the rows before it, so its state
+// and output regions are taken from its layout.
 function automatic void job_written(addr_t desc, ref range_t spans[$]);
   bnp_ref_model scratch = new(LANES, STREAMS, expected_image.copy());
-  void'(scratch.run_job(desc));
+  region_t regions[$];
+  longint unsigned active;
+  cpl_t record = scratch.run_job(desc);
   foreach (scratch.written[index]) spans.push_back(scratch.written[index]);
+  if (record.status == ST_OK) return;
+  scratch.job_regions(desc, regions, active);
+  foreach (regions[index]) begin
+    range_t span;
+    if (!regions[index].write) continue;
+    span.first = regions[index].first;
+    span.last = regions[index].first + addr_t'(regions[index].bytes);
+    spans.push_back(span);
+  end
 endfunction
 
 // Expected record of one job under the given read faults. A job that the model ends in error

@@ -3,6 +3,7 @@ module tb_top;
   `include "bnp_top_bench.svh"
   `include "bnp_top_tasks.svh"
   `include "bnp_top_clients.svh"
+  `include "bnp_top_rate.svh"
 
   bnp_top_cov cov ();
 

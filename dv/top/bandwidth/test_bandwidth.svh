@@ -1,6 +1,5 @@
-// Back-to-back reference steps, their cycles over the array budget and the state write burst lengths
+// Back-to-back reference steps, their cycles over the charge and the state write burst lengths
 if (1) begin : bandwidth
-  localparam longint STEP_CYCLES = 73_728;
   localparam longint LIMIT = 80_000;
   localparam int STATE_WRITE_ID = 5;
   localparam int WEIGHT_ID = 1;
@@ -9,8 +8,10 @@ if (1) begin : bandwidth
     longint start;
     longint total;
     longint short_bursts = 0;
+    longint charge;
     int steps;
     logic [15:0] mask;
+    job_t job;
     watchdog_limit = 6_000_000;
     settings_from_plusargs();
     load_case("bandwidth");
@@ -21,17 +22,19 @@ if (1) begin : bandwidth
     check_identity();
     setup_all_tenants();
     irq_mon.allowed = 16'h0001;
+    job = model.read_job(list.jobs[0].desc);
+    charge = rate_charge(model.read_layer(job.model_ptr + 64));
 
     steps = batch_jobs(0, mask);
     post_batch(0);
     start = lite.last_write_cycle;
     collect(mask, steps, 3_000_000);
     total = cycle - start;
-    $display("bandwidth cycles per step %0d, stall cycles per step %0d", total / steps,
-             total / steps - STEP_CYCLES);
+    $display("bandwidth cycles per step %0d, %0d above the charge of %0d", total / steps, total / steps - charge,
+             charge);
 
-    // The limit is the one of a single step from doorbell to interrupt, because no figure is given for
-    // steps back to back
+    // The limit is the one of a single step from doorbell to interrupt, because the figure for steps
+    // back to back is given without back-pressure
     check(total <= LIMIT * steps, $sformatf("%0d cycles for %0d steps, limit %0d per step", total, steps, LIMIT));
 
     for (int len = 0; len < 15; len++) short_bursts += mem.write_lengths[STATE_WRITE_ID][len];

@@ -2,7 +2,7 @@
 if (1) begin : block_reset
   localparam int HOLD = 12;
   localparam int QUIET_CYCLES = 4096;
-  localparam logic [31:0] QUANTUM_RESET = 32'd73_728;
+  localparam logic [31:0] QUANTUM_AFTER_RESET = 32'd36_864;
   localparam logic [31:0] QUANTUM_WRITTEN = 32'd1_234;
 
   // Port rules at every edge where a reset is sampled low
@@ -88,7 +88,7 @@ if (1) begin : block_reset
     lite.read(17'(regs("QUANTUM")), value, resp, 1);
     check(first_read_edge == release_edge && release_edge >= 0,
           $sformatf("read after release accepted at cycle %0d, release edge at %0d", first_read_edge, release_edge));
-    check(resp == 0 && value == QUANTUM_RESET, $sformatf("first read after reset: QUANTUM %0d, response %0d", value,
+    check(resp == 0 && value == QUANTUM_AFTER_RESET, $sformatf("first read after reset: QUANTUM %0d, response %0d", value,
                                                           resp));
   endtask
 

@@ -1,5 +1,5 @@
 // A rate-limited heavy tenant beside two weighted ones, pnr build.
-// Every step charges 96 rows x 22 groups = 2,112 array cycles.
+// Every step charges 96 rows on each engine x 22 groups = 2,112 array cycles.
 if (1) begin : bucket_limit
   localparam int LIMITED = 1;
   localparam int HEAVIER = 2;

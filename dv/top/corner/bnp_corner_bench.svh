@@ -10,7 +10,7 @@
   localparam int ZERO_WEIGHT = 13;
   localparam int KEEPER = 14;
   localparam int WEIGHT = 4;
-  localparam longint SMALL_STEP = 512;
+  localparam longint SMALL_STEP = 256;
   localparam longint CARRY_RESET_MASK = 64'h5A;
   localparam int FAIL_LAYER = 1;
   localparam int FAIL_FRAME = 2;

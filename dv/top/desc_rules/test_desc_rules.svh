@@ -101,8 +101,8 @@ if (1) begin : desc_rules
     set(2, TYPE, 1, 8, 1);
     add("in_width not a multiple of LANES", 'h21, 0);
     set(0, IN_WIDTH, 2, 18);
-    add("cells not a multiple of LANES in layer 3", 'h22, 3);
-    set(3, CELLS, 2, 6);
+    add("cells 0 in layer 3", 'h22, 3);
+    set(3, CELLS, 2, 0);
     add("GRU gate rows past 4096 in layer 1", 'h22, 1);
     set(1, CELLS, 2, 1368);
     add("LSTM gate rows past 4096 in layer 2", 'h22, 2);
@@ -115,9 +115,9 @@ if (1) begin : desc_rules
     set(0, PROJ, 2, 4100);
     add("proj nonzero on an LSTM in layer 2", 'h23, 2);
     set(2, PROJ, 2, LANES);
-    add("proj before I + R", 'h23, 0);
+    add("proj 0 before I + R", 'h23, 0);
     set(0, IN_WIDTH, 2, MAX_COLS);
-    set(0, PROJ, 2, 2);
+    set(0, PROJ, 2, 0);
     add("I + R before k_x", 'h21, 0);
     set(0, IN_WIDTH, 2, MAX_COLS);
     set(0, K_X, 2, 2);
@@ -157,6 +157,8 @@ if (1) begin : desc_rules
     set(0, shift_of(OUT_RQ), 1, 48);
     set(1, TYPE, 1, 4, 1);
 
+    add("FC of 6 rows, not a multiple of LANES, in layer 3", 0, 0);
+    set(3, CELLS, 2, 6);
     add("shifts of unused pairs", 0, 0);
     set(1, shift_of(gate_rq(6)), 1, 63);
     set(1, shift_of(gate_rq(7)), 1, 48);
@@ -272,7 +274,7 @@ if (1) begin : desc_rules
     end
 
     check_outcome('0);
-    check(clean == 4 && failures == names.size() - clean, $sformatf("%0d clean and %0d failing cases", clean, failures));
+    check(clean == 5 && failures == names.size() - clean, $sformatf("%0d clean and %0d failing cases", clean, failures));
     check_counter(TENANT, "ERRORS_LO", failures);
     check_counter(TENANT, "JOBS_LO", names.size());
     check_counter(TENANT, "ARRAY_CYCLES_LO", want_charge[TENANT]);

@@ -26,7 +26,7 @@ if (1) begin : doorbell_regs
 
   // Every read-write register with its reset value and writable bits
   function automatic void build_rw_list();
-    add_rw(regs("QUANTUM"), 32'd73_728, 32'h00FF_FFFF, "QUANTUM");
+    add_rw(regs("QUANTUM"), 32'd36_864, 32'h00FF_FFFF, "QUANTUM");
     add_rw(regs("TENANT_ENABLE"), 0, 32'h0000_FFFF, "TENANT_ENABLE");
     for (int tenant = 0; tenant < 16; tenant++) begin
       add_rw(regs("WEIGHT", tenant), 0, 32'hFFFF_00FF, $sformatf("WEIGHT[%0d]", tenant));
@@ -71,9 +71,9 @@ if (1) begin : doorbell_regs
 
     foreach (rw_regs[index]) expect_reg(rw_regs[index].addr, rw_regs[index].reset_value, {rw_regs[index].name, " reset"});
 
-    read_only = '{regs("ID"), regs("CONFIG"), regs("DRAINED"), regs("HALTED"), regs("IN_RESET"), regs("RESET")};
-    read_only_names = '{"ID", "CONFIG", "DRAINED", "HALTED", "IN_RESET", "RESET"};
-    read_only_values = '{regs("ID_VALUE"), config_value(), 32'h0, 32'h0, 32'h0, 32'h0};
+    read_only = '{regs("ID"), regs("CONFIG"), regs("DRAINED"), regs("HALTED"), regs("IN_RESET"), regs("RESET"), regs("ENGINES")};
+    read_only_names = '{"ID", "CONFIG", "DRAINED", "HALTED", "IN_RESET", "RESET", "ENGINES"};
+    read_only_values = '{regs("ID_VALUE"), config_value(), 32'h0, 32'h0, 32'h0, 32'h0, regs("ENGINES_VALUE")};
     for (int tenant = 0; tenant < 16; tenant++) begin
       read_only.push_back(tenant_reg(tenant, "DRING_HEAD"));
       read_only_names.push_back($sformatf("DRING_HEAD of %0d", tenant));
@@ -142,7 +142,7 @@ if (1) begin : doorbell_regs
 
   // Addresses that no table lists, and aliases of listed ones above the map
   task automatic check_unmapped();
-    int unsigned global_holes[$] = '{32'h034, 32'h038, 32'h03C, 32'h500, 32'h7F0, 32'hFFC, 32'h002, 32'h041};
+    int unsigned global_holes[$] = '{32'h038, 32'h03C, 32'h500, 32'h7F0, 32'hFFC, 32'h002, 32'h041};
     int unsigned page_holes[$] = '{32'h014, 32'h018, 32'h01C, 32'h034, 32'h038, 32'h03C, 32'h04C, 32'h080, 32'h400,
                                    32'hFFC, 32'h00E};
     int unsigned above[$] = '{32'h11000, 32'h11040, 32'h18000, 32'h1F018, 32'h1FFFC};

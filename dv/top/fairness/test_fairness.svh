@@ -1,5 +1,5 @@
 // Array shares of weighted backlogged tenants, a newcomer's wait and rejoining tenants, pnr build.
-// Every step charges 96 rows x 22 groups = 2,112 array cycles.
+// Every step charges 96 rows on each engine x 22 groups = 2,112 array cycles.
 if (1) begin : fairness
   localparam longint STEP = 2112;
   localparam longint WARMUP = 100_000;

@@ -4,7 +4,7 @@ if (1) begin : isolation
   localparam int FIRST = 6;
   localparam int SECOND = 11;
   localparam int RING = 16;
-  localparam longint SMALL_CHARGE = 512;
+  localparam longint SMALL_CHARGE = 256;
 
   // Waits of the two other tenants. Neither readiness nor dispatch is seen at the ports, so we
   // bound both from outside. A dispatch adds the step's charge to ARRAY_CYCLES, which a second
@@ -252,7 +252,7 @@ if (1) begin : isolation
     foreach (list.jobs[index]) begin
       job_t job = model.read_job(list.jobs[index].desc);
       layer_t layer = model.read_layer(job.model_ptr + 64);
-      longint charge = model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
+      longint charge = model.step_charge(layer);
       if (charge > largest) largest = charge;
     end
     lite.reg_read(regs("QUANTUM"), quantum);
@@ -384,8 +384,7 @@ if (1) begin : isolation
     foreach (list.jobs[job_entry]) begin
       job = model.read_job(list.jobs[job_entry].desc);
       layer = model.read_layer(job.model_ptr + 64);
-      step_charge[list.jobs[job_entry].tenant] =
-          model.matrix_charge(layer.cells * model.gates(layer), layer.k_x + layer.k_h);
+      step_charge[list.jobs[job_entry].tenant] = model.step_charge(layer);
     end
     polling = 1;
     fork

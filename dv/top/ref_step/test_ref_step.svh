@@ -79,7 +79,7 @@ if (1) begin : ref_step
     check(rate < PORT_BYTES_PER_SECOND, $sformatf("512 live streams need %.2f GB/s", rate / 1.0e9));
 
     run_reference(0);
-    check(model.charge == 73_728, $sformatf("case charges %0d array cycles, not one reference step", model.charge));
+    check(model.charge == 36_864, $sformatf("case charges %0d array cycles, not one reference step", model.charge));
     check_results();
     finish("ref_step");
   endtask

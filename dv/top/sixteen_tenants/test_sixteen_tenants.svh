@@ -1,5 +1,5 @@
 // All sixteen tenants at once, one of them faulting, pnr build.
-// Every step charges 96 rows x 22 groups = 2,112 array cycles.
+// Every step charges 48 rows on each engine x 22 groups = 1,056 array cycles.
 if (1) begin : sixteen_tenants
   localparam int OFFENDER = 9;
   localparam int VICTIM = 4;

@@ -1,0 +1,48 @@
+#!/usr/bin/env python3
+"""Full-size rate cases: two batches of two jobs on one layer, short jobs then long ones."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from bnp_compress import INT4, Case, fc, gru, lstm, plstm, random_bits  # noqa: E402
+
+# Layer and the frames of each job of batch 0 and batch 1. The rate tests take the
+# difference of the two batches, so the frame counts are part of the measurement.
+RATE_CASES = {
+    "rate_ref_int8": (plstm(512, 1024, 512, 128, 128, 256), 1, 4),
+    "rate_ref_int4": (plstm(512, 1024, 512, 128, 128, 256, INT4, INT4), 1, 4),
+    "rate_lstm_dense": (lstm(512, 512, 512, 512, INT4), 1, 3),
+    "rate_gru": (gru(512, 512, 32, 32), 2, 10),
+    "rate_fc": (fc(512, 1024, 16), 2, 18),
+}
+
+
+def rate_case(name, seed):
+    spec, short_frames, long_frames = RATE_CASES[name]
+    case = Case("full", seed)
+    case.tenant(0, jobs_max=4)
+    model_ptr, layers = case.model(0, [spec], align=4096)
+    group = 0
+    for batch, frames in enumerate((short_frames, long_frames)):
+        for _ in range(2):
+            regions = case.regions(0, layers, frames, align=4096)
+            case.job(0, model_ptr, regions, frames, group=group, batch=batch, reset=random_bits(case.rng, 64))
+            group += 1
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", choices=sorted(RATE_CASES))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=91)
+    args = parser.parse_args()
+    rate_case(args.name, args.seed).save(args.out, args.name)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
