@@ -34,6 +34,10 @@ module tb_state;
     int late_writes;
     bit take_kill;
     longint kill_due;
+    int merged;
+    int merge_unit;
+    bit merge_proj;
+    int next_record[3];
   } step_t;
 
   typedef struct {
@@ -138,6 +142,17 @@ module tb_state;
   int odd_ok_steps;
   int held_cycles[ENGINES];
   int kills_apart;
+  int records_dealt[ENGINES];
+  int merges_checked;
+  int merges_held[ENGINES];
+  int merges_ahead;
+
+  // Columns each engine sent, by step, phase and unit, for the merge check
+  logic [STREAMS-1:0][W8_W-1:0] sent_h[longint];
+
+  function automatic longint column_key(int id, bit proj, int unit);
+    return (longint'(id) << 13) | (longint'(proj) << 12) | longint'(unit);
+  endfunction
 
   // Paced sinks: cell c of a step may be taken from pace_start + pace_period * c on
   int pace_period;
@@ -300,6 +315,21 @@ module tb_state;
     end
     per_run = 16 * 64 / unit_bytes;
     first   = int'((addr - base) / unit_bytes);
+    // Runs of each destination go out in column order, each starting where the last ended
+    begin
+      int dest;
+      dest = (base == steps[id].h_addr) ? 0 : ((base == steps[id].out_addr) ? 1 : 2);
+      if (first != steps[id].next_record[dest]) begin
+        fail($sformatf(
+             "step %0d destination %0d: burst at record %0d, expected %0d",
+             id,
+             dest,
+             first,
+             steps[id].next_record[dest]
+             ));
+      end
+      steps[id].next_record[dest] = first + beats * 64 / unit_bytes;
+    end
     if (base == steps[id].c_addr) begin
       total = steps[id].cells;
     end else if (steps[id].ltype == LT_PLSTM) begin
@@ -500,6 +530,10 @@ module tb_state;
     st.late_writes = 0;
     st.take_kill = take_kills;
     st.kill_due = -1;
+    st.merged = 0;
+    st.merge_unit = 0;
+    st.merge_proj = 0;
+    st.next_record = '{0, 0, 0};
     if (take_kills) begin
       st.ltype = LT_FC;
       st.proj = 0;
@@ -580,6 +614,14 @@ module tb_state;
               if (steps[id].cells == 1 && steps[id].proj <= 1) begin
                 lone_steps++;
               end
+            end
+            if (steps[id].merged != steps[id].cells + steps[id].proj) begin
+              fail($sformatf(
+                   "step %0d done after %0d of %0d merged columns",
+                   id,
+                   steps[id].merged,
+                   steps[id].cells + steps[id].proj
+                   ));
             end
             if (steps[id].ltype != LT_FC && steps[id].cells_seen != steps[id].cells) begin
               fail($sformatf(
@@ -776,6 +818,7 @@ module tb_state;
             end
             chunks_checked++;
             if (cs_chunk[e] == ACT_CHUNKS - 1) begin
+              records_dealt[e]++;
               cs_chunk[e] = 0;
               steps[id].rec_seen[e]++;
               steps[id].cells_seen++;
@@ -866,8 +909,9 @@ module tb_state;
       col[e].h <= h;
       col[e].c <= c;
       pending_col[e] = '{id, number, wr_h, wr_out, wr_c};
-      pending_h[e]   = h;
-      pending_c[e]   = c;
+      sent_h[column_key(id, col_proj[e], number)] = h;
+      pending_h[e] = h;
+      pending_c[e] = c;
     endtask
 
     always @(posedge clk) begin
@@ -943,6 +987,56 @@ module tb_state;
               col_unit[e] = unit + ENGINES;
             end
           end
+        end
+      end
+    end
+  end
+
+  // Merge check: every column the column stage takes is the next unit of the oldest step
+  // in dealt order, and is the column that unit's engine sent
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_writer.u_merge.merge_valid && u_dut.u_writer.u_merge.stage_free) begin
+      int id;
+      int unit;
+      int engine;
+      logic [TAG_W-1:0] tag;
+      longint key;
+      id  = -1;
+      tag = u_dut.slot_tag[u_dut.u_writer.u_merge.merge_owner];
+      foreach (sched_queue[i]) begin
+        if (steps[sched_queue[i]].tag == tag) id = sched_queue[i];
+      end
+      engine = int'(u_dut.u_writer.u_merge.merge_engine);
+      if (id < 0) begin
+        fail($sformatf("merged column of tag %0d, no step in flight", tag));
+      end else begin
+        unit = steps[id].merge_unit;
+        key  = column_key(id, steps[id].merge_proj, unit);
+        if (unit >= (steps[id].merge_proj ? steps[id].proj : steps[id].cells)) begin
+          fail($sformatf("step %0d: merged column past its units", id));
+        end else if (int'(u_dut.u_writer.u_merge.merge_col) != unit || engine != unit % ENGINES) begin
+          fail($sformatf(
+               "step %0d: merged column %0d from engine %0d, expected unit %0d",
+               id,
+               u_dut.u_writer.u_merge.merge_col,
+               engine,
+               unit
+               ));
+        end else if (!sent_h.exists(key) || sent_h[key] != u_dut.u_writer.u_merge.merge_h) begin
+          fail($sformatf(
+               "step %0d: merged unit %0d is not the column engine %0d sent", id, unit, engine));
+        end
+        merges_checked++;
+        if (u_dut.u_writer.u_merge.hold_valid[engine]) merges_held[engine]++;
+        if (engine == 0 ? (col[1].valid && !col[1].ready) : (col[0].valid && !col[0].ready)) begin
+          merges_ahead++;
+        end
+        steps[id].merged++;
+        if (!steps[id].merge_proj && steps[id].ltype == LT_PLSTM && unit + 1 == steps[id].cells) begin
+          steps[id].merge_proj = 1;
+          steps[id].merge_unit = 0;
+        end else begin
+          steps[id].merge_unit = unit + 1;
         end
       end
     end
@@ -1215,6 +1309,22 @@ module tb_state;
            kills_apart
            ));
     end
+    if (records_dealt[0] == 0 || records_dealt[1] == 0 || merges_checked < 1000 ||
+        merges_held[0] < 100 || merges_held[1] < 100 || merges_ahead < 100) begin
+      fail($sformatf(
+           "too little deal and merge coverage: records %0d and %0d, merges %0d, from the hold %0d and %0d, with the other engine held %0d",
+           records_dealt[0],
+           records_dealt[1],
+           merges_checked,
+           merges_held[0],
+           merges_held[1],
+           merges_ahead
+           ));
+    end
+    $display(
+        "records dealt to engine 0 %0d, engine 1 %0d; columns merged in dealt order %0d, from engine 0's hold %0d, from engine 1's hold %0d, with the other engine held %0d",
+        records_dealt[0], records_dealt[1], merges_checked, merges_held[0], merges_held[1],
+        merges_ahead);
     $display("steps ok %0d, aborted %0d, failed %0d; beats %0d, 16-beat bursts %0d, chunks %0d",
              ok_steps, aborted_steps, failed_steps, beats_checked, full_bursts, chunks_checked);
     $display(

@@ -35,7 +35,8 @@ module wdec_bench
     SH_PERF8,
     SH_PERF4,
     SH_DENSE4,
-    SH_LONG
+    SH_LONG,
+    SH_SHORT
   } shape_e;
 
   // One group as packed in memory, before the decoder
@@ -101,6 +102,7 @@ module wdec_bench
   int st_beats[MAX_STEPS][4];
   int st_asked[MAX_STEPS][4];
   int st_kill_at[MAX_STEPS];
+  longint st_kill_cycle[MAX_STEPS];
   bit st_reported[MAX_STEPS];
   bit st_dropped[MAX_STEPS];
 
@@ -114,6 +116,8 @@ module wdec_bench
   longint cycle = 0;
   int seed = 1;
   int fault_hits[8];
+  int st_fault_engine[MAX_STEPS];
+  int format_fault_engine[ENGINES];
 
   // Page steps place each matrix and bias array a few beats before the end of a 4 KB page
   localparam int PAGE_STEPS = 4;
@@ -186,6 +190,7 @@ module wdec_bench
       if (fault == E_EARLY) fault_group = fault_row * gpr + $urandom_range(0, gpr - 2);
       else if (fault == E_LATE) fault_group = fault_row * gpr + gpr - 1;
       else fault_group = fault_row * gpr + $urandom_range(0, gpr - 1);
+      st_fault_engine[sid] = (fault_row / rows_per_unit) % 2;
     end
 
     for (int r = 0; r < rows; r++) begin
@@ -369,6 +374,14 @@ module wdec_bench
         kx = 2 * LANES;
         kh = 2 * LANES;
       end
+      // Fits whole into both group queues, with room behind it for the next step
+      SH_SHORT: begin
+        cmd.ltype = LT_LSTM;
+        in_w = 2 * LANES;
+        cells = 11;
+        kx = 2 * LANES;
+        kh = 0;
+      end
       SH_DENSE4: begin
         cmd.ltype = LT_LSTM;
         cmd.gate_fmt = WF_INT4;
@@ -453,6 +466,7 @@ module wdec_bench
     st_reported[sid] = 1'b0;
     st_dropped[sid] = 1'b0;
     st_kill_at[sid] = -1;
+    st_kill_cycle[sid] = -1;
     if (fault == E_KILL) begin
       st_kill_at[sid] = $urandom_range(1, (st_count[sid] + 1) / 2);
     end
@@ -496,6 +510,8 @@ module wdec_bench
     end
     if (addr[BEAT_SHIFT-1:0] != 0) fail($sformatf("unaligned request %h", addr));
     if (beats > AXI_MAX_BEATS) fail($sformatf("request of %0d beats", beats));
+    if (bias_client && beats > BIAS_MAX_BEATS) fail($sformatf("bias request of %0d beats", beats));
+    if (bias_client && beats > bias_beats_max) bias_beats_max = beats;
     if (first != st_asked[sid][area]) begin
       fail($sformatf(
            "step %0d area %0d asks beat %0d, expected %0d", sid, area, first, st_asked[sid][area]));
@@ -527,6 +543,12 @@ module wdec_bench
            ));
       return;
     end
+    // The kill drops the step's groups from both queues at the edge that sees it, so only
+    // the head group taken at that edge may still pass
+    if (st_kill_cycle[sid] >= 0 && cycle > st_kill_cycle[sid] + 1) begin
+      fail($sformatf("step %0d engine %0d: group taken %0d cycles after its kill", sid, e,
+                     cycle - st_kill_cycle[sid]));
+    end
     exp = dealt[e][st_start_e[sid][e]+st_got_e[sid][e]];
     exp.tag = got.tag;
     exp.row.tag = got.tag;
@@ -537,6 +559,8 @@ module wdec_bench
     st_got_e[sid][e]++;
     st_got[sid]++;
     groups_checked++;
+    engine_groups[e]++;
+    if (got.eor && got.row.last) engine_last_rows[e]++;
   endfunction
 
   function automatic void check_done(input logic [TAG_W-1:0] tag, input status_e status);
@@ -588,12 +612,15 @@ module wdec_bench
         end
       end
       if (st_count_e[sid][1] == 0) one_engine_steps++;
+      shape_ok[st_shape[sid]]++;
     end else if (st_fault[sid] != E_KILL) begin
       fault_hits[st_fault[sid]]++;
+      if (status == ST_FORMAT) format_fault_engine[st_fault_engine[sid]]++;
     end else begin
       fault_hits[E_KILL]++;
     end
     st_reported[sid] = 1'b1;
+    st_status[sid] = status;
     tag_step[tag] = -1;
     steps_checked++;
   endfunction
@@ -609,10 +636,57 @@ module wdec_bench
   int cov_straddle = 0;
   int cov_split_pair = 0;
   int cov_full[ENGINES];
+  int cov_both_held = 0;
+  int cov_kill_queue[ENGINES];
+  int cov_kill_older = 0;
+  int cov_kill_newer = 0;
+  int perf_straddle = 0;
+  int wgt_bursts_max = 0;
+  int bias_beats_max = 0;
+  int engine_groups[ENGINES];
+  int engine_last_rows[ENGINES];
+  int shape_ok[SH_SHORT+1];
+
+  // A queue counts as full when it has no room for a pair
+  function automatic bit queue_full(input int e);
+    case (e)
+      0: return 32'(u_dut.g_queue[0].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH;
+      default: return 32'(u_dut.g_queue[1].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_unpack.pair && u_dut.u_unpack.straddle) cov_straddle++;
+      if (u_dut.u_unpack.pair && u_dut.u_unpack.straddle) begin
+        cov_straddle++;
+        if (perf_step >= 0) perf_straddle++;
+      end
+      // Weight bursts in flight as the memory model counts them, from request to last beat
+      if (u_wgt_mem.outstanding() > WGT_MAX_BURSTS) begin
+        fail($sformatf("%0d weight bursts in flight", u_wgt_mem.outstanding()));
+      end
+      if (u_wgt_mem.outstanding() > wgt_bursts_max) wgt_bursts_max = u_wgt_mem.outstanding();
+      if (queue_full(0) && queue_full(1) && u_dut.u_unpack.chk_live[0] &&
+          !u_dut.u_unpack.room_ok) begin
+        cov_both_held++;
+      end
+
+      // Groups of the killed entry in each queue at the kill, and of the other entry
+      // behind or ahead of them
+      if (step.kill_valid) begin
+        for (int i = 0; i < 2; i++) begin
+          if (u_dut.valid[i] && u_dut.entry_tag[i] == step.kill_tag) begin
+            bit both;
+            both = 1'b1;
+            for (int e = 0; e < ENGINES; e++) begin
+              if (u_dut.queue_holds[e][i]) cov_kill_queue[e]++;
+              both = both && u_dut.queue_holds[e][i] && u_dut.queue_holds[e][1-i];
+            end
+            if (both && (i == int'(u_dut.head))) cov_kill_older++;
+            if (both && (i != int'(u_dut.head))) cov_kill_newer++;
+          end
+        end
+      end
       if (u_dut.queue_push[0][0] && u_dut.queue_push[1][0]) cov_split_pair++;
       if (32'(u_dut.g_queue[0].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[0]++;
       if (32'(u_dut.g_queue[1].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[1]++;
@@ -654,6 +728,7 @@ module wdec_bench
           step.kill_valid <= 1'b1;
           step.kill_tag   <= st_cmd[sid].tag;
           st_kill_at[sid] = -1;
+          st_kill_cycle[sid] = cycle;
           break;
         end
       end
@@ -705,6 +780,7 @@ module wdec_bench
     u_bias_mem.min_latency = 0;
     u_bias_mem.max_latency = 0;
     perf_groups = '{0, 0};
+    perf_straddle = 0;
     repeat (2) @(negedge clk);
     perf_step = sid;
     issue_step(sid, 0);
@@ -718,8 +794,18 @@ module wdec_bench
     for (int e = 0; e < ENGINES; e++) begin
       bubbles += int'(perf_last[e] - perf_first[e] + 1) - perf_groups[e];
     end
-    $display("%s: %s step, %0d groups in %0d cycles, %.3f groups per cycle, %0d bubbles",
-             NAME, st_shape[sid].name(), total, last - first + 1, rate, bubbles);
+    $display(
+        "%s: %s step, %0d groups in %0d cycles, %.3f groups per cycle, %0d bubbles, %0d pairs across two beats",
+        NAME, st_shape[sid].name(), total, last - first + 1, rate, bubbles, perf_straddle);
+    // With an odd number of INT4 groups a beat, every other beat starts with the second
+    // group of a pair, so the rate holds only if those pairs go at full speed
+    if (st_cmd[sid].gate_fmt == WF_INT4 && W4_GROUPS_PER_BEAT % 2 == 1 && perf_straddle == 0) begin
+      fail($sformatf("%s step: no pair across two beats", st_shape[sid].name()));
+    end
+    if (st_cmd[sid].gate_fmt == WF_INT4 && W4_GROUPS_PER_BEAT % 2 == 0) begin
+      $display("%s: %s step: pairs across two beats not measured at rate, %0d INT4 groups a beat",
+               NAME, st_shape[sid].name(), W4_GROUPS_PER_BEAT);
+    end
     if (total != st_count[sid]) fail($sformatf("%s step incomplete", st_shape[sid].name()));
     if (bubbles != 0) fail($sformatf("%s step: an engine starved", st_shape[sid].name()));
     if (rate < min_rate) begin
@@ -730,6 +816,62 @@ module wdec_bench
     u_wgt_mem.max_latency = 80;
     u_bias_mem.min_latency = 4;
     u_bias_mem.max_latency = 40;
+  endtask
+
+  // Both engines stopped until both group queues are full and the decoder is held. The
+  // decoder stops at the first full queue, so the engine of that queue takes a pair at a
+  // time until the decoder has moved on and filled the other queue too.
+  task automatic hold_until_full(input string what);
+    int waited = 0;
+    int held_before = cov_both_held;
+    int settled = 0;
+    ready_pct = '{0, 0};
+    while (cov_both_held == held_before && waited < 40000) begin
+      @(negedge clk);
+      waited++;
+      if (u_dut.u_unpack.chk_live[0] && !u_dut.u_unpack.room_ok) settled++;
+      else settled = 0;
+      if (settled == 8) begin
+        int full_queue;
+        int taken;
+        full_queue = queue_full(0) ? 0 : 1;
+        taken = engine_groups[full_queue];
+        ready_pct[full_queue] = 100;
+        while (engine_groups[full_queue] < taken + 2) @(negedge clk);
+        ready_pct[full_queue] = 0;
+        settled = 0;
+      end
+    end
+    if (cov_both_held == held_before) fail($sformatf("%s: group queues never both full", what));
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Kill one of two queued steps while both queues hold its groups, then let the engines
+  // run. The other step must come out whole, and nothing of the killed one after the kill.
+  task automatic kill_held(input string what, input int first_sid, input int second_sid,
+                           input bit kill_second);
+    int victim = kill_second ? second_sid : first_sid;
+    int other = kill_second ? first_sid : second_sid;
+    ready_pct = '{0, 0};
+    repeat (2) @(negedge clk);
+    issue_step(first_sid, 0);
+    issue_step(second_sid, 0);
+    hold_until_full(what);
+    st_fault[victim] = E_KILL;
+    st_kill_at[victim] = 0;
+    repeat (20) @(negedge clk);
+    ready_pct = '{100, 100};
+    drain(400000);
+    if (!st_reported[victim] || st_status[victim] != ST_ABORTED) begin
+      fail($sformatf("%s: killed step %0d reported %0d, %s", what, victim, st_reported[victim],
+                     st_status[victim].name()));
+    end
+    if (!st_reported[other] || st_status[other] != ST_OK || st_got[other] != st_count[other]) begin
+      fail($sformatf("%s: step %0d beside the killed one: %s with %0d of %0d groups", what, other,
+                     st_status[other].name(), st_got[other], st_count[other]));
+    end
+    $display("%s: step %0d killed with both queues full, step %0d whole (%0d groups)", NAME,
+             victim, other, st_got[other]);
   endtask
 
   fault_e plan[$];
@@ -747,6 +889,7 @@ module wdec_bench
   initial begin
     int steps;
     int first_directed, stall_step, kill_step, perf8_step, perf4_step, dense_step;
+    int held_step;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     steps = 48;
@@ -795,6 +938,18 @@ module wdec_bench
     dense_step = steps_built;
     build_step(steps_built, E_NONE, SH_DENSE4);
     steps_built++;
+    // Held kills: a long step killed while it is unpacked with the next one queued, then
+    // twice a short step with a long one behind it (the newer killed, then the older), with
+    // a lone short step run between the two
+    held_step = steps_built;
+    build_step(steps_built, E_NONE, SH_LONG);
+    build_step(steps_built + 1, E_NONE, SH_ODD_LSTM);
+    build_step(steps_built + 2, E_NONE, SH_SHORT);
+    build_step(steps_built + 3, E_NONE, SH_LONG);
+    build_step(steps_built + 4, E_NONE, SH_SHORT);
+    build_step(steps_built + 5, E_NONE, SH_LONG);
+    build_step(steps_built + 6, E_NONE, SH_SHORT);
+    steps_built += 7;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -876,6 +1031,13 @@ module wdec_bench
     drain(400000);
     if (!st_reported[kill_step]) fail("kill step not reported");
 
+    // Kills with both queues full and the decoder held
+    kill_held("held kill of a step being unpacked", held_step, held_step + 1, 1'b0);
+    kill_held("held kill of the newer step", held_step + 2, held_step + 3, 1'b1);
+    issue_step(held_step + 6, 0);
+    drain(400000);
+    kill_held("held kill of the older step", held_step + 4, held_step + 5, 1'b0);
+
     // Group rates
     measure(perf8_step, 1.95);
     measure(perf4_step, 1.95);
@@ -893,8 +1055,47 @@ module wdec_bench
     end
     if (page_requests == 0) fail("no weight request of a page step started past its first page");
     if (one_engine_steps == 0) fail("no step with a single unit passed");
+    if (format_fault_engine[0] == 0 || format_fault_engine[1] == 0) begin
+      fail($sformatf("format faults in units of engine 0 %0d, engine 1 %0d",
+                     format_fault_engine[0], format_fault_engine[1]));
+    end
     if (cov_straddle == 0) fail("no INT4 pair across two beats");
     if (cov_split_pair == 0) fail("no pair dealt to both engines");
+    if (cov_both_held == 0) fail("never both queues full with the decoder held");
+    if (wgt_bursts_max != WGT_MAX_BURSTS || bias_beats_max != BIAS_MAX_BEATS) begin
+      fail($sformatf("burst limits not reached: %0d weight bursts in flight, bias bursts of %0d",
+                     wgt_bursts_max, bias_beats_max));
+    end
+    if (cov_kill_queue[0] == 0 || cov_kill_queue[1] == 0) begin
+      fail("no kill while both queues held groups of the step");
+    end
+    if (cov_kill_older == 0 || cov_kill_newer == 0) begin
+      fail("no kill of the older and of the newer step while both were in both queues");
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      if (engine_groups[e] == 0 || engine_last_rows[e] == 0) begin
+        fail($sformatf("engine %0d: %0d groups, %0d last rows", e, engine_groups[e],
+                       engine_last_rows[e]));
+      end
+    end
+    foreach (directed[i]) begin
+      if (shape_ok[directed[i]] == 0) fail($sformatf("no %s step passed", directed[i].name()));
+    end
+    if (shape_ok[SH_SHORT] < 2) fail("short steps beside a held kill did not pass");
+    $display("%s: format faults found in units of engine 0 %0d, engine 1 %0d", NAME,
+             format_fault_engine[0], format_fault_engine[1]);
+    $display("%s: at most %0d weight bursts in flight, bias bursts of up to %0d beats", NAME,
+             wgt_bursts_max, bias_beats_max);
+    $display("%s: groups per engine %0d and %0d, last rows %0d and %0d", NAME, engine_groups[0],
+             engine_groups[1], engine_last_rows[0], engine_last_rows[1]);
+    $display(
+        "%s: both queues full with the decoder held %0d cycles; kills with groups in queue 0 %0d, queue 1 %0d; of the older step with the newer behind %0d, of the newer %0d",
+        NAME, cov_both_held, cov_kill_queue[0], cov_kill_queue[1], cov_kill_older,
+        cov_kill_newer);
+    $display("%s: steps passed: odd LSTM %0d, one cell %0d, one GRU cell %0d, projection of one row %0d, FC of one row %0d, FC of three rows %0d, GRU of three-group rows %0d",
+             NAME, shape_ok[SH_ODD_LSTM], shape_ok[SH_ONE_CELL], shape_ok[SH_ONE_GRU],
+             shape_ok[SH_PROJ_ONE], shape_ok[SH_FC_ONE], shape_ok[SH_FC_THREE],
+             shape_ok[SH_GRU_ODD]);
     $display("%s: %0d weight requests of page steps past their first page", NAME, page_requests);
     $display("%s: %0d pairs across two beats, %0d pairs split between the engines", NAME,
              cov_straddle, cov_split_pair);
