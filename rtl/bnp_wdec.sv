@@ -362,6 +362,25 @@ module bnp_wdec
 
   assign wgt_freed = skip ? wbuf_unread[skip_index] : WUSED_W'(read_go);
 
+  // The arriving beat takes a slot that no queued beat holds, found from the registered
+  // queue so that neither a pop nor a stop reaches the wide store. A read is issued only
+  // while at most three beats are queued, so such a slot exists whenever one arrives, and
+  // a slot emptied in the same cycle is simply not reused until the next.
+  always_comb begin
+    slot_taken = '0;
+    for (int i = 0; i < BEAT_SLOTS; i++) begin
+      if (beat_valid[i]) begin
+        slot_taken[beat_slot[i]] = 1'b1;
+      end
+    end
+    free_slot = '0;
+    for (int p = BEAT_SLOTS - 1; p >= 0; p--) begin
+      if (!slot_taken[p]) begin
+        free_slot = BEAT_SLOT_W'(p);
+      end
+    end
+  end
+
   // Beat queue with removal of stopped steps
   always_comb begin
     logic [BEAT_CNT_W-1:0] fill;
@@ -373,22 +392,13 @@ module bnp_wdec
     beat_valid_next = '0;
     beat_index_next = beat_index;
     beat_slot_next = beat_slot;
-    slot_taken = '0;
     fill = '0;
     for (int i = 0; i < BEAT_SLOTS; i++) begin
       if (beat_keep[i]) begin
         beat_valid_next[BEAT_SLOT_W'(fill)] = 1'b1;
         beat_index_next[BEAT_SLOT_W'(fill)] = beat_index[i];
         beat_slot_next[BEAT_SLOT_W'(fill)] = beat_slot[i];
-        slot_taken[beat_slot[i]] = 1'b1;
         fill = fill + 1'b1;
-      end
-    end
-
-    free_slot = '0;
-    for (int p = BEAT_SLOTS - 1; p >= 0; p--) begin
-      if (!slot_taken[p]) begin
-        free_slot = BEAT_SLOT_W'(p);
       end
     end
     beat_insert = read_pend && !stop[read_pend_index] && (32'(fill) < BEAT_SLOTS);
@@ -411,8 +421,9 @@ module bnp_wdec
     end
   end
 
+  // A beat of a stopped step is stored too, in a slot that no queued beat points to
   always_ff @(posedge clk) begin
-    if (beat_insert) begin
+    if (read_pend) begin
       beat_store[free_slot] <= bank_rdata[read_pend_bank];
     end
   end

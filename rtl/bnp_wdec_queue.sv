@@ -76,8 +76,10 @@ module bnp_wdec_queue
       (32'(out_count) - 32'(out_pop) + 32'(push_count) <= OUT_SLOTS);
   assign push_ram = bypass ? 2'b00 : push;
   assign stored_total = stored[0] + stored[1];
-  // A read in the same cycle frees a slot for the write
-  assign room = 32'(stored_total) + 2 <= DEPTH + 32'(read_go);
+  // A read in the same cycle does not count as a free slot. A write then never lands on
+  // the entry being read, which a macro bank does not allow, and room does not wait for
+  // the stop of the cycle.
+  assign room = 32'(stored_total) + 2 <= DEPTH;
 
   // Bank writes, the first group at the write pointer
   assign wr_upper = wr_ptr[PTR_W-1:1] + (PTR_W - 1)'(wr_ptr[0]);

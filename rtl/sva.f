@@ -8,6 +8,7 @@ rtl/bnp_cell_skid_sva.sv
 rtl/bnp_job_fetch_sva.sv
 rtl/bnp_wdec_sva.sv
 rtl/bnp_wdec_rows_sva.sv
+rtl/bnp_wdec_queue_sva.sv
 rtl/bnp_mac_sva.sv
 rtl/bnp_mac_rows_sva.sv
 rtl/bnp_dma_window_pkg.sv

@@ -49,7 +49,7 @@ endif
 export ABC_AREA = 1
 
 # RAM macros
-BNP_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256
+BNP_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BNP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

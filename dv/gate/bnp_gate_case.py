@@ -40,12 +40,13 @@ def page(tenant):
 
 
 def step_charge(layer, lanes, streams):
-    """Array cycles of one step, from the scheduling rules."""
+    """Array cycles of one step, from the scheduling rules: per matrix, the larger engine's
+    share of the units (cells of a gate matrix, rows of a projection) times the rows of a
+    unit and the cycles of a row."""
     floor = streams // min(16, streams)
-    rows = layer["H"] * GATES[layer["type"]]
-    charge = rows * max((layer["kx"] + layer["kh"]) // lanes, floor)
+    charge = -(-layer["H"] // 2) * GATES[layer["type"]] * max((layer["kx"] + layer["kh"]) // lanes, floor)
     if layer["proj"] is not None:
-        charge += layer["P"] * max(layer["kp"] // lanes, floor)
+        charge += -(-layer["P"] // 2) * max(layer["kp"] // lanes, floor)
     return charge
 
 
