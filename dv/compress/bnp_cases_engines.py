@@ -71,7 +71,8 @@ def fault_model():
 
 def case_engine_faults(seed=621):
     """Tenant 3 runs a job that draws SLVERR on an engine-1 cell, one with a row fault there and
-    one that is aborted, each posted together with a clean job of tenant 8."""
+    one that is aborted, each posted together with a clean job of tenant 8. A fourth job of
+    tenant 3 runs behind a long clean step of tenant 8."""
     case = bc.Case("pnr", seed)
     lanes = case.lanes
     case.tenant(FAULT_TENANT)
@@ -92,6 +93,14 @@ def case_engine_faults(seed=621):
         regions = case.regions(CLEAN_TENANT, layers, 6)
         case.job(CLEAN_TENANT, model_ptr, regions, 6, group=batch, batch=batch,
                  reset=bc.random_bits(case.rng, case.streams))
+
+    # Fourth pair, added last so the first three stay as they were: a long clean step of tenant
+    # 8 with tenant 3's step queued behind it, which the bench fails on an early weight beat
+    long_ptr, long_layers = case.model(CLEAN_TENANT, [fault_model()])
+    regions = case.regions(CLEAN_TENANT, long_layers, 1)
+    case.job(CLEAN_TENANT, long_ptr, regions, 1, group=3, batch=3, reset=bc.random_bits(case.rng, case.streams))
+    regions = case.regions(FAULT_TENANT, clean_layers, 1)
+    case.job(FAULT_TENANT, clean_ptr, regions, 1, group=3, batch=3, reset=bc.random_bits(case.rng, case.streams))
     return case
 
 
@@ -111,19 +120,28 @@ def case_engine_resets(seed=622):
 
 
 def case_merge_stall(seed=623):
-    """Two tenants with odd cell counts and cell records, for a held-back state read stream."""
+    """Five tenants for a held-back state read stream. Tenants 5 to 7 have odd cell counts and
+    cell records, tenant 7 with cells of 144 groups. Tenant 8 has 73 cells of one-group rows, so
+    its steps wait on records throughout and the last record (engine 0's cell 72) comes alone in
+    the step's final burst. Tenant 9 has FC rows of 32 groups and no records, so engine 1 can run
+    through them, and wait at the merge behind engine 0's cell 72, while engine 0 still takes
+    groups of the FC step."""
     case = bc.Case("pnr", seed)
     lanes = case.lanes
     models = {5: [lstm(2 * lanes, 3 * lanes + 1, 2 * lanes, 2 * lanes), gru(3 * lanes + 1, 2 * lanes + 3, 3 * lanes,
                                                                              2 * lanes)],
               6: [plstm(4 * lanes, 4 * lanes + 3, 2 * lanes + 1, 2 * lanes, 2 * lanes, 4 * lanes),
-                  lstm(2 * lanes + 1, lanes + 1, 2 * lanes, 0)]}
+                  lstm(2 * lanes + 1, lanes + 1, 2 * lanes, 0)],
+              7: [lstm(32 * lanes, 17, 32 * lanes, 4 * lanes), fc(17, 3, 4 * lanes, ACT_TANH)],
+              8: [lstm(4 * lanes, 73, lanes, 0)],
+              9: [fc(32 * lanes, 31, 32 * lanes, ACT_TANH)]}
     for tenant, specs in models.items():
+        frames = 16 if tenant >= 8 else 6
         case.tenant(tenant)
         model_ptr, layers = case.model(tenant, specs)
         for group in range(2):
-            regions = case.regions(tenant, layers, 6)
-            case.job(tenant, model_ptr, regions, 6, group=group, batch=group,
+            regions = case.regions(tenant, layers, frames)
+            case.job(tenant, model_ptr, regions, frames, group=group, batch=group,
                      reset=bc.random_bits(case.rng, case.streams))
     return case
 

@@ -42,11 +42,33 @@ initial begin
   end
 end
 
+// Read limits of the weight decoder, by the architecture: at most 24 weight bursts of 16
+// beats in flight, and bias bursts of at most 8 beats. The DMA may split a burst at a page,
+// so the weight limit is checked on the beats outstanding.
+localparam int WEIGHT_READ_ID = 1;
+localparam int BIAS_READ_ID = 2;
+localparam int WEIGHT_BEATS_IN_FLIGHT = 24 * 16;
+localparam int BIAS_BURST_BEATS = 8;
+int weight_beats_open = 0;
+int weight_beats_peak = 0;
+
 // A burst is outstanding from its AR handshake to its last R beat
 always @(posedge clk) begin
   if (!axi_rst_n) begin
     for (int id = 0; id < RATE_READ_IDS; id++) port_reads_open[id] = 0;
+    weight_beats_open = 0;
   end else begin
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == WEIGHT_READ_ID) begin
+      weight_beats_open += int'(m_axi_arlen) + 1;
+      if (weight_beats_open > weight_beats_peak) weight_beats_peak = weight_beats_open;
+      check(weight_beats_open <= WEIGHT_BEATS_IN_FLIGHT,
+            $sformatf("cycle %0d: %0d weight beats requested and not returned", cycle, weight_beats_open));
+    end
+    if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == WEIGHT_READ_ID) weight_beats_open--;
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == BIAS_READ_ID) begin
+      check(int'(m_axi_arlen) + 1 <= BIAS_BURST_BEATS,
+            $sformatf("cycle %0d: bias burst of %0d beats", cycle, int'(m_axi_arlen) + 1));
+    end
     for (int id = 0; id < RATE_READ_IDS; id++) port_totals.open_cycles[id] += port_reads_open[id];
     if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) < RATE_READ_IDS) begin
       port_reads_open[m_axi_arid]++;
@@ -63,6 +85,11 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Layers of a job's model, from byte 8 of the model header
+function automatic int rate_layer_count(job_t job);
+  return int'(expected_image.read_le(job.model_ptr + 8, 1));
+endfunction
 
 // Array cycles of one matrix of a step, by the interface's charge rule
 function automatic longint rate_matrix_charge(int units, int rows_per_unit, int k);
@@ -117,6 +144,8 @@ function automatic void show_read_port(string what, port_totals_t first, port_to
   end
   $display("%s, R carried a beat in %.1f%% of %0d cycles;%s", what,
            100.0 * rate_ratio(real'(last.r_beats - first.r_beats), real'(cycles)), cycles, ids.substr(0, ids.len() - 2));
+  $display("%s, at most %0d weight beats outstanding over the run (limit %0d)", what, weight_beats_peak,
+           WEIGHT_BEATS_IN_FLIGHT);
 endfunction
 
 // Two batches of two jobs each on one layer, the second with more frames per job, at
@@ -140,10 +169,16 @@ task automatic rate_measure(string name, longint target, output rate_result_t re
   longint gaps_max = 0;
   real step_cycles;
   string rule = target != 0 ? "target" : "5% above the larger of charge and read beats";
+  int latency;
 
   load_case(name);
-  mem.latency_min = 256;
-  mem.latency_max = 256;
+
+  // +rate_latency=N measures at another latency, outside the targets' conditions
+  latency = 256;
+  void'($value$plusargs("rate_latency=%d", latency));
+  if (latency != 256) $display("%s: measured at %0d cycles of latency, not the target's 256", name, latency);
+  mem.latency_min = latency;
+  mem.latency_max = latency;
   mem.backpressure_pct = 0;
   reset_block();
   check_identity();
@@ -158,11 +193,19 @@ task automatic rate_measure(string name, longint target, output rate_result_t re
   result.bound = target != 0 ? real'(target) : RATE_MARGIN * real'(result.charge > result.beats ? result.charge :
                                                                        result.beats);
 
+  // Every job runs the one layer, and each batch has two or more jobs
+  foreach (list.jobs[index]) begin
+    job_t other = model.read_job(list.jobs[index].desc);
+    check(rate_layer_count(other) == 1 && other.model_ptr == job.model_ptr,
+          $sformatf("%s: job %0d does not run the case's one layer", name, index));
+  end
+
   for (int batch = 0; batch < 2; batch++) begin
     logic [15:0] mask;
     int jobs = batch_jobs(batch, mask);
     longint last = -1;
     longint beats = mem.read_beats;
+    check(jobs >= 2, $sformatf("%s: batch %0d has %0d jobs", name, batch, jobs));
     steps[batch] = 0;
     foreach (list.jobs[index]) begin
       if (list.jobs[index].batch == batch) begin

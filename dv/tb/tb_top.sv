@@ -4,6 +4,7 @@ module tb_top;
   `include "bnp_top_tasks.svh"
   `include "bnp_top_clients.svh"
   `include "bnp_top_rate.svh"
+  `include "bnp_top_engines.svh"
 
   bnp_top_cov cov ();
 

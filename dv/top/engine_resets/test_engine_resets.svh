@@ -9,6 +9,7 @@ if (1) begin : engine_resets
   localparam int ANSWER_CYCLES = 2_048;
   localparam int MID_STEP_GROUPS = 60;
   localparam int ENGINES_OFFSET = 'h034;
+  localparam logic [31:0] QUANTUM_WRITTEN = 32'd12_345;
   localparam longint LIMIT = 1_500_000;
 
   // Groups each engine has taken since the count was cleared
@@ -28,6 +29,8 @@ if (1) begin : engine_resets
   longint block_release = -1;
   longint memory_release = -1;
   longint first_read_edge = -1;
+  longint first_aw_edge = -1;
+  longint first_w_edge = -1;
   logic first_cycle_arvalid = 0;
   logic first_cycle_seen = 0;
   int reads_waiting = 0;
@@ -39,6 +42,8 @@ if (1) begin : engine_resets
     if (rst_n && block_release >= 0 && first_read_edge < 0 && s_axil_arvalid && s_axil_arready) begin
       first_read_edge = cycle;
     end
+    if (rst_n && block_release >= 0 && first_aw_edge < 0 && s_axil_awvalid && s_axil_awready) first_aw_edge = cycle;
+    if (rst_n && block_release >= 0 && first_w_edge < 0 && s_axil_wvalid && s_axil_wready) first_w_edge = cycle;
     if (rst_n && axi_rst_n && !previous_axi_rst_n) memory_release = cycle;
     if (memory_release >= 0 && cycle == memory_release + 1) begin
       first_cycle_arvalid = m_axi_arvalid;
@@ -78,6 +83,7 @@ if (1) begin : engine_resets
     bit cut_in_flight;
     watchdog_limit = 4_000_000;
     settings_from_plusargs();
+    deal_checks = 1;
     load_case("engine_resets");
     mem.latency_min = 1;
     mem.latency_max = 300;
@@ -146,6 +152,28 @@ if (1) begin : engine_resets
     wait_record(job_id_of(job_index(AFTER_MEMORY, 0)), 16'h1 << AFTER_MEMORY, LIMIT);
 
     check_outcome((16'h1 << AFTER_BLOCK) | (16'h1 << AFTER_MEMORY));
+
+    // A second block reset, now idle, with a register write in the first cycle after release
+    @(negedge clk);
+    rst_n = 0;
+    repeat (HOLD) @(negedge clk);
+    rst_n = 1;
+    block_release = -1;
+    first_aw_edge = -1;
+    first_w_edge = -1;
+    lite.write(regs("QUANTUM"), QUANTUM_WRITTEN, resp, 4'hF, 1);
+    check(resp == 0 && first_aw_edge == block_release && first_w_edge == block_release && block_release >= 0,
+          $sformatf("write after the block reset answered %0d, AW taken at cycle %0d and W at %0d, release edge at %0d",
+                    resp, first_aw_edge, first_w_edge, block_release));
+    lite.reg_read(regs("QUANTUM"), value);
+    check(value == QUANTUM_WRITTEN, $sformatf("QUANTUM reads %0d after its write in the first cycle", value));
+    lite.reg_read(17'(ENGINES_OFFSET), value);
+    check(value == 2, $sformatf("ENGINES reads %0d after the second block reset", value));
+    $display("first cycles after release: ENGINES read taken at edge %0d of the first block reset, QUANTUM write taken at edge %0d of the second, ARVALID %b after the memory-side reset",
+             first_read_edge, first_aw_edge, first_cycle_arvalid);
+    $display("engine_resets: %0d and %0d groups, %0d and %0d units taken by the engines, each checked against the deal",
+             deal_groups[0], deal_groups[1], deal_units[0], deal_units[1]);
+    deal_report("engine_resets");
     finish("engine_resets");
   endtask
 end

@@ -19,21 +19,66 @@ if (1) begin : engines_reg
     check(resp == 2'b00 && value == ENGINES_VALUE, $sformatf("%s: ENGINES reads %h, response %0d", what, value, resp));
   endtask
 
+  // CONFIG keeps the layout and the value of release 1.0
+  task automatic check_config_layout();
+    logic [31:0] value;
+    lite.reg_read(regs("CONFIG"), value);
+    check(regs("CONFIG_LANES_SHIFT") == 0 && regs("CONFIG_STREAMS_SHIFT") == 8 && regs("CONFIG_TENANTS_SHIFT") == 16 &&
+          regs("CONFIG_MINOR_SHIFT") == 24 && regs("CONFIG_MAJOR_SHIFT") == 28,
+          "register header moves a CONFIG field from its release 1.0 place");
+    check(value == {4'd1, 4'd0, 8'd16, 8'(STREAMS), 8'(LANES)},
+          $sformatf("CONFIG reads %h, release 1.0 gives %h", value, {4'd1, 4'd0, 8'd16, 8'(STREAMS), 8'(LANES)}));
+    $display("engines_reg: CONFIG %h, lanes %0d, streams %0d, tenants %0d, release %0d.%0d", value, value[7:0],
+             value[15:8], value[23:16], value[31:28], value[27:24]);
+  endtask
+
+  // Every register that holds still while the block is idle, by address
+  task automatic snapshot(ref logic [31:0] values[int unsigned]);
+    string tenant_names[] = '{"DRING_BASE_LO", "DRING_BASE_HI", "DRING_SIZE", "DRING_HEAD", "DRING_TAIL",
+                              "CRING_BASE_LO", "CRING_BASE_HI", "CRING_SIZE", "CRING_PROD", "CRING_CONS",
+                              "INT_STATUS", "INT_ENABLE", "ERR_STATUS", "ARRAY_CYCLES_LO", "JOBS_LO", "ERRORS_LO",
+                              "DENIALS_LO", "READ_BYTES_LO", "WRITE_BYTES_LO"};
+    int unsigned addrs[$];
+    values.delete();
+    addrs.push_back(regs("ID"));
+    addrs.push_back(regs("CONFIG"));
+    addrs.push_back(regs("STATUS"));
+    addrs.push_back(regs("QUANTUM"));
+    for (int unsigned offset = 'h018; offset <= ENGINES_OFFSET; offset += 4) addrs.push_back(offset);
+    for (int tenant = 0; tenant < 16; tenant++) begin
+      addrs.push_back(regs("WEIGHT", tenant));
+      addrs.push_back(regs("BUCKET_RATE", tenant));
+      addrs.push_back(regs("BUCKET_DEPTH", tenant));
+      for (int window = 0; window < 4; window++) begin
+        addrs.push_back(regs("WIN_BASE_LO", tenant, window));
+        addrs.push_back(regs("WIN_BASE_HI", tenant, window));
+        addrs.push_back(regs("WIN_LIMIT_LO", tenant, window));
+        addrs.push_back(regs("WIN_LIMIT_HI", tenant, window));
+      end
+      foreach (tenant_names[index]) addrs.push_back(tenant_reg(tenant, tenant_names[index]));
+    end
+    foreach (addrs[index]) begin
+      logic [31:0] value;
+      lite.reg_read(addrs[index], value);
+      values[addrs[index]] = value;
+    end
+  endtask
+
   task automatic test_engines_reg();
     logic [31:0] value;
     logic [31:0] quantum;
     logic [1:0] resp;
     int unsigned header;
+    logic [31:0] earlier[int unsigned];
+    logic [31:0] later[int unsigned];
+    int mismatches = 0;
     settings_from_plusargs();
     reset_block();
 
-    // The header's offset, where it has one, is the interface's
+    // The header gives ENGINES at the interface's offset and value
     header = bnp_regs_value("ENGINES", 0, 0);
-    if (header == 32'hFFFF_FFFF) begin
-      $display("engines_reg: the register header has no ENGINES entry, offset %h taken from the interface",
-               ENGINES_OFFSET);
-    end else begin
-      check(header == ENGINES_OFFSET, $sformatf("register header places ENGINES at %h", header));
+    check(header == ENGINES_OFFSET, $sformatf("register header places ENGINES at %h", header));
+    if (header != 32'hFFFF_FFFF) begin
       check(regs("ENGINES_VALUE") == ENGINES_VALUE, $sformatf("register header gives ENGINES as %0d",
                                                              regs("ENGINES_VALUE")));
     end
@@ -43,10 +88,21 @@ if (1) begin : engines_reg
     check(resp == 2'b00 && value == ENGINES_VALUE, $sformatf("first read after reset: ENGINES %h, response %0d",
                                                               value, resp));
     check_identity();
+    check_config_layout();
     lite.reg_read(regs("QUANTUM"), quantum);
     check(quantum == QUANTUM_RESET, $sformatf("QUANTUM reads %0d after reset", quantum));
     lite.reg_read(regs("IN_RESET"), value);
     check(value == 0, $sformatf("IN_RESET reads %h after reset", value));
+
+    // Settings away from their reset values, so that a write that lands elsewhere shows
+    lite.reg_write(regs("QUANTUM"), 32'h00_1234);
+    lite.reg_write(regs("DRAIN"), 32'h0000_0120);
+    lite.reg_write(regs("WEIGHT", 5), 32'h0040_0004);
+    lite.reg_write(regs("WIN_BASE_LO", 5, 2), 32'h1234_5640);
+    lite.reg_write(regs("WIN_LIMIT_LO", 5, 2), 32'h2345_67C0);
+    lite.reg_write(tenant_reg(5, "DRING_BASE_LO"), 32'h0001_0000);
+    lite.reg_write(tenant_reg(5, "INT_ENABLE"), regs("INT_CPL"));
+    snapshot(earlier);
 
     // Writes of every byte lane to ENGINES and CONFIG are ignored without error
     foreach (writes[index]) begin
@@ -59,14 +115,15 @@ if (1) begin : engines_reg
       check_identity();
     end
 
-    // Nothing else moved: QUANTUM and the tenant control registers from TENANT_ENABLE to
-    // IN_RESET keep their reset values, and the holes after ENGINES still answer SLVERR
-    lite.reg_read(regs("QUANTUM"), value);
-    check(value == quantum, $sformatf("QUANTUM reads %0d after the ENGINES writes", value));
-    for (int unsigned offset = 'h018; offset <= 'h030; offset += 4) begin
-      lite.reg_read(offset, value);
-      check(value == 0, $sformatf("register %h reads %h after the ENGINES writes", offset, value));
+    // Nothing else moved, and the holes after ENGINES still answer SLVERR
+    snapshot(later);
+    foreach (earlier[addr]) begin
+      if (later[addr] != earlier[addr]) mismatches++;
+      check(later[addr] == earlier[addr], $sformatf("register %h reads %h after the ENGINES and CONFIG writes, %h before",
+                                                   addr, later[addr], earlier[addr]));
     end
+    $display("engines_reg: %0d writes to ENGINES and %0d to CONFIG, %0d registers read before and after, %0d changed",
+             writes.size(), writes.size(), earlier.size(), mismatches);
     expect_slverr_read(ENGINES_OFFSET + 4, "hole after ENGINES");
     expect_slverr_read(ENGINES_OFFSET + 8, "second hole after ENGINES");
 
@@ -87,6 +144,7 @@ if (1) begin : engines_reg
     reset_block();
     expect_engines("after a second block reset");
     check_identity();
+    check_config_layout();
     finish("engines_reg");
   endtask
 end

@@ -24,6 +24,8 @@ if (1) begin : ref_step_latency
     job = model.read_job(list.jobs[0].desc);
     layer = model.read_layer(job.model_ptr + 64);
     reads = rate_reads(layer);
+    check(list.jobs.size() == 1 && rate_layer_count(job) == 1 && job.frames == 1,
+          "case is not one job of one layer and one frame");
 
     opening = port_totals;
     for (int id = 0; id < RATE_READ_IDS; id++) port_reads_peak[id] = port_reads_open[id];
@@ -43,6 +45,7 @@ if (1) begin : ref_step_latency
           $sformatf("case charges %0d array cycles by the model and %0d by the rule, not one reference step",
                     model.charge, rate_charge(layer)));
     check_results();
+    check(irq_mon.last_rise[0] > doorbell, "no interrupt after the doorbell");
     check(cycles <= TARGET, $sformatf("doorbell to interrupt %0d cycles, target %0d", cycles, TARGET));
     finish("ref_step_latency");
   endtask
