@@ -24,10 +24,12 @@ module bnp_mac
     bnp_row_if.source row
 );
 
-  // The skid rows fill at most 4,096 bits of flops, one row at full size and eight at
-  // pnr size, and every row in flight past the operand read holds a credit.
+  // The skid rows fill at most 8,192 bits of flops, two rows at full size and eight at
+  // pnr size, and every row in flight past the operand read holds a credit. Two rows and
+  // the hold register cover the round trip from the operand read to the activation
+  // unit's take, so rows of one group still issue every ACT_CHUNKS cycles.
   localparam int ROW_BITS = STREAMS * 2 * ACC_W;
-  localparam int SKID_BY_SIZE = 4096 / ROW_BITS;
+  localparam int SKID_BY_SIZE = 8192 / ROW_BITS;
   localparam int SKID_ROWS = (SKID_BY_SIZE < 1) ? 1 : ((SKID_BY_SIZE > 8) ? 8 : SKID_BY_SIZE);
   localparam int SKID_PTR_W = (SKID_ROWS > 1) ? $clog2(SKID_ROWS) : 1;
   localparam int ROW_CREDITS = SKID_ROWS + 1;
@@ -120,10 +122,10 @@ module bnp_mac
   row_t hold;
   logic hold_dead;
   logic hold_pop;
-  // Sums and metadata in separate arrays, so neither passes the 4,096-bit limit on
-  // memories in synthesis.
+  // The sums are a packed array, so synthesis keeps them as flops rather than as a
+  // memory over its 4,096-bit limit.
   row_meta_t skid_meta[SKID_ROWS];
-  logic [ROW_BITS-1:0] skid_sums[SKID_ROWS];
+  logic [SKID_ROWS-1:0][ROW_BITS-1:0] skid_sums;
   logic [SKID_ROWS-1:0] skid_valid;
   logic [SKID_PTR_W-1:0] skid_rd;
   logic [SKID_PTR_W-1:0] skid_wr;

@@ -27,7 +27,11 @@ module bnp_opbuf
   localparam int REQ_CNT_W = REQ_PTR_W + 1;
   // A load behind the running step keeps one request in flight. A memory that serves
   // ready IDs in turn would give a wider prefetch the beats the running weights need.
+  // Rows of fewer than ACT_CHUNKS groups wait on the activation drain and leave bus
+  // time free, so behind such a step the load keeps one more request for every group
+  // its longest rows fall short of ACT_CHUNKS.
   localparam int PREFETCH_REQS = 1;
+  localparam int SHORT_W = $clog2(ACT_CHUNKS + 1);
   localparam int ADDR_LOW_W = 24;
 
   typedef struct packed {
@@ -49,6 +53,7 @@ module bnp_opbuf
     logic [AXI_ADDR_W-1:0] x_addr;
     logic [AXI_ADDR_W-1:0] h_addr;
     logic [STREAMS-1:0] zero_mask;
+    logic [REQ_CNT_W-1:0] prefetch_reqs;
   } slot_cmd_t;
 
   slot_cmd_t cmd_fields;
@@ -63,6 +68,7 @@ module bnp_opbuf
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_x_addr;
   logic [QUEUE-1:0][AXI_ADDR_W-1:0] slot_h_addr;
   logic [QUEUE-1:0][STREAMS-1:0] slot_zero_mask;
+  logic [QUEUE-1:0][REQ_CNT_W-1:0] slot_prefetch_reqs;
 
   // Per-step progress
   logic [QUEUE-1:0] slot_started;
@@ -158,6 +164,12 @@ module bnp_opbuf
   logic [DIM_W-1:0] push_proj_units;
   logic [ENGINES-1:0] push_gate_idle;
   logic [ENGINES-1:0] push_proj_idle;
+  logic [K_W:0] push_gate_groups;
+  logic [K_W:0] push_proj_groups;
+  logic [K_W:0] push_row_groups;
+  logic [SHORT_W-1:0] push_short_groups;
+  logic [REQ_CNT_W:0] push_wide_reqs;
+  logic [REQ_CNT_W-1:0] push_prefetch_reqs;
 
   // Array side, per engine
   logic [ENGINES-1:0] rd_valid;
@@ -195,6 +207,7 @@ module bnp_opbuf
     assign slot_x_addr[s] = slot_cmd[s].x_addr;
     assign slot_h_addr[s] = slot_cmd[s].h_addr;
     assign slot_zero_mask[s] = slot_cmd[s].zero_mask;
+    assign slot_prefetch_reqs[s] = slot_cmd[s].prefetch_reqs;
   end
 
   // Halves in use
@@ -234,7 +247,7 @@ module bnp_opbuf
   assign loader_phase_end = (loader_left == loader_beats);
   assign loader_final = loader_phase_end && (loader_is_h || (slot_rec_width[loader_slot] == '0));
 
-  assign req_limit = ((loader_slot != head) && !slot_drop[head]) ? REQ_CNT_W'(PREFETCH_REQS) :
+  assign req_limit = ((loader_slot != head) && !slot_drop[head]) ? slot_prefetch_reqs[head] :
       REQ_CNT_W'(REQS);
   // A carry out of the low address part takes one cycle without a request
   assign op_rd.req_valid = loader_active && !loader_carry && (req_count < req_limit);
@@ -437,6 +450,25 @@ module bnp_opbuf
     end
   end
 
+  // Longest rows of the step in groups, as the charge counts them
+  assign push_gate_groups = (K_W + 1)'(step.cmd.k_x) + (K_W + 1)'(step.cmd.k_h);
+  assign push_proj_groups = (step.cmd.ltype == LT_PLSTM) ? (K_W + 1)'(step.cmd.k_p) : '0;
+  assign push_row_groups = ((push_gate_groups > push_proj_groups) ? push_gate_groups :
+      push_proj_groups) >> LANE_W;
+
+  // Requests of a load behind this step, counting a row of no group as one group
+  always_comb begin
+    push_short_groups = '0;
+    if (push_row_groups == '0) begin
+      push_short_groups = SHORT_W'(ACT_CHUNKS - 1);
+    end else if (push_row_groups < (K_W + 1)'(ACT_CHUNKS)) begin
+      push_short_groups = SHORT_W'(ACT_CHUNKS) - push_row_groups[SHORT_W-1:0];
+    end
+    push_wide_reqs = (REQ_CNT_W + 1)'(PREFETCH_REQS) + (REQ_CNT_W + 1)'(push_short_groups);
+    push_prefetch_reqs = (push_wide_reqs > (REQ_CNT_W + 1)'(REQS)) ? REQ_CNT_W'(REQS) :
+        push_wide_reqs[REQ_CNT_W-1:0];
+  end
+
   // Command fields, with no recurrent columns for an FC step
   always_comb begin
     cmd_fields = '{
@@ -447,7 +479,8 @@ module bnp_opbuf
         rec_width: (step.cmd.ltype == LT_FC) ? '0 : step.cmd.rec_width,
         x_addr: step.cmd.x_addr,
         h_addr: step.cmd.h_addr,
-        zero_mask: step.cmd.zero_mask
+        zero_mask: step.cmd.zero_mask,
+        prefetch_reqs: push_prefetch_reqs
     };
   end
 

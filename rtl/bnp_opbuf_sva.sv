@@ -3,6 +3,7 @@ module bnp_opbuf_sva
   import bnp_pkg::*;
 #(
     parameter int REQS = 8,
+    parameter int PREFETCH_REQS = 1,
     parameter int REQ_CNT_W = 4,
     parameter int REQ_BEATS_W = 6,
     parameter int RELEASE_DELAY = 2
@@ -27,6 +28,9 @@ module bnp_opbuf_sva
     input logic start_now,
     input logic start_half,
     input logic [REQ_CNT_W-1:0] req_count,
+    input logic [1:0][REQ_CNT_W-1:0] slot_prefetch_reqs,
+    input logic loader_issue,
+    input logic loader_slot,
     input logic [REQ_BEATS_W-1:0] beat_index,
     input logic [REQ_BEATS_W-1:0] head_beats_m1,
     input logic beat_valid,
@@ -75,6 +79,19 @@ module bnp_opbuf_sva
   // Request bookkeeping
   a_req_count :
   assert property (@(posedge clk) disable iff (!rst_n) req_count <= REQ_CNT_W'(REQS));
+
+  // A load behind a live running step stays within that step's prefetch limit
+  a_prefetch_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   loader_issue && (loader_slot != head) && !slot_drop[head] |->
+                   req_count < slot_prefetch_reqs[head]);
+
+  for (genvar s = 0; s < 2; s++) begin : g_prefetch
+    a_prefetch_reqs_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slot_valid[s] |-> (slot_prefetch_reqs[s] >= REQ_CNT_W'(PREFETCH_REQS)) &&
+                                       (slot_prefetch_reqs[s] <= REQ_CNT_W'(REQS)));
+  end
 
   a_req_size :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,6 +216,7 @@ endmodule
 
 bind bnp_opbuf bnp_opbuf_sva #(
     .REQS(REQS),
+    .PREFETCH_REQS(PREFETCH_REQS),
     .REQ_CNT_W(REQ_CNT_W),
     .REQ_BEATS_W(REQ_BEATS_W),
     .RELEASE_DELAY(RELEASE_DELAY)
@@ -223,6 +241,9 @@ bind bnp_opbuf bnp_opbuf_sva #(
     .start_now(start_now),
     .start_half(start_half),
     .req_count(req_count),
+    .slot_prefetch_reqs(slot_prefetch_reqs),
+    .loader_issue(loader_issue),
+    .loader_slot(loader_slot),
     .beat_index(beat_index),
     .head_beats_m1(req_head.beats_m1),
     .beat_valid(op_rd.beat_valid),

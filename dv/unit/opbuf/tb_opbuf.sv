@@ -26,6 +26,8 @@ module tb_opbuf;
     int rec_width;
     int cells;
     int proj;
+    int k_gate;
+    int k_proj;
     longint x_addr;
     longint h_addr;
     logic [STREAMS-1:0] zero_mask;
@@ -112,6 +114,11 @@ module tb_opbuf;
   int aborted_steps;
   int failed_steps;
   int plstm_ok;
+  longint last_sched_event;
+  int prefetch_checked;
+  int prefetch_wide;
+  int prefetch_narrow;
+  int prefetch_at_limit;
 
   // Per step and engine: delays and the cycles of its ends
   int read_delay[MAX_STEPS][ENGINES];
@@ -197,6 +204,20 @@ module tb_opbuf;
     end
   endtask
 
+  // Requests in flight that a load behind step id may keep. Rows of fewer groups than
+  // the activation drain takes cycles leave bus time free, one more request per group short.
+  function automatic int prefetch_limit(int id);
+    int groups;
+    groups = ((steps[id].k_gate > steps[id].k_proj) ? steps[id].k_gate : steps[id].k_proj) / LANES;
+    if (groups < 1) begin
+      groups = 1;
+    end
+    if (groups >= ACT_CHUNKS) begin
+      return 1;
+    end
+    return 1 + ACT_CHUNKS - groups;
+  endfunction
+
   // Memory model behind op_rd
   int beat_pos;
 
@@ -214,6 +235,7 @@ module tb_opbuf;
       if (op_rd.req_valid && op_rd.req_ready) begin
         mem_req_t r;
         int id;
+        bit behind;
         id = find_step(op_rd.req.tenant, op_rd.req.slot);
         if (id < 0) begin
           fail("read request of no known step");
@@ -228,6 +250,33 @@ module tb_opbuf;
           end
           if (r.addr[5:0] != 0 || !op_rd.req.slot_valid) begin
             fail("unaligned or slotless read");
+          end
+          // A load behind a live running step keeps that step's limit. The check skips
+          // the cycles around a done or kill, where the bench and the buffer may disagree
+          // on the running step.
+          behind = (sched_queue.size() != 0) && (id != sched_queue[0]) &&
+              (cycle > last_sched_event + 3);
+          if (behind && !step_dead(sched_queue[0])) begin
+            int limit;
+            limit = prefetch_limit(sched_queue[0]);
+            if (mem_queue.size() >= limit) begin
+              fail($sformatf(
+                   "prefetch of step %0d: %0d requests in flight, limit %0d",
+                   id,
+                   mem_queue.size() + 1,
+                   limit
+                   ));
+            end
+            prefetch_checked++;
+            if (mem_queue.size() != 0) begin
+              prefetch_wide++;
+            end
+            if (limit == 1) begin
+              prefetch_narrow++;
+            end
+            if (limit > 2 && mem_queue.size() == limit - 1) begin
+              prefetch_at_limit++;
+            end
           end
           steps[id].beats_requested += r.beats;
           if (steps[id].first_req < 0) begin
@@ -329,6 +378,9 @@ module tb_opbuf;
     if (st.ltype == LT_FC) begin
       st.rec_width = 0;
     end
+    // Row lengths around the activation drain, which set the prefetch limit
+    st.k_gate = LANES * $urandom_range(1, ACT_CHUNKS + 1);
+    st.k_proj = (st.ltype == LT_PLSTM) ? LANES * $urandom_range(1, ACT_CHUNKS + 1) : 0;
     // A projected layer's recurrent input is its projection
     st.proj = (st.ltype == LT_PLSTM) ? st.rec_width : 0;
     st.x_addr = (longint'($urandom_range(1 << 20)) << 12) | 64'h10_0000_0000;
@@ -402,6 +454,9 @@ module tb_opbuf;
       tag_busy = '0;
     end else begin
       // Done reports in order
+      if (step.done_valid || step.kill_valid) begin
+        last_sched_event = cycle;
+      end
       if (step.done_valid) begin
         int id;
         status_e want;
@@ -529,6 +584,9 @@ module tb_opbuf;
           step.cmd.rec_width <= DIM_W'(st.rec_width);
           step.cmd.cells <= DIM_W'(st.cells);
           step.cmd.proj <= DIM_W'(st.proj);
+          step.cmd.k_x <= K_W'(st.k_gate / 2);
+          step.cmd.k_h <= K_W'(st.k_gate - st.k_gate / 2);
+          step.cmd.k_p <= K_W'(st.k_proj);
           step.cmd.x_addr <= AXI_ADDR_W'(st.x_addr);
           step.cmd.h_addr <= AXI_ADDR_W'(st.h_addr);
           step.cmd.zero_mask <= st.zero_mask;
@@ -929,6 +987,7 @@ module tb_opbuf;
     plstm_only = 0;
     big_steps = 0;
     overlapped = 0;
+    last_sched_event = 0;
     set_knobs(70, 70, 4, 60, 0, 0);
     set_shapes(0, 0, 0, 0);
     repeat (5) @(posedge clk);
@@ -1039,6 +1098,18 @@ module tb_opbuf;
            odd_ok
            ));
     end
+    // Prefetches behind short rows keep more than one request only at full size
+    if (prefetch_checked < 100 || prefetch_narrow == 0 ||
+        ((ACT_CHUNKS > 1) != (prefetch_wide != 0)) ||
+        ((ACT_CHUNKS > 2) != (prefetch_at_limit != 0))) begin
+      fail($sformatf(
+           "prefetch coverage: %0d checked, %0d behind long rows, %0d widened, %0d at a limit past 2",
+           prefetch_checked,
+           prefetch_narrow,
+           prefetch_wide,
+           prefetch_at_limit
+           ));
+    end
     for (int k = 1; k < KILL_STATES; k++) begin
       if (kill_hits[k] == 0) begin
         fail($sformatf("no kill at point %s", kill_state_e'(k)));
@@ -1050,6 +1121,9 @@ module tb_opbuf;
              dual_reads, dual_mt_writes, late_gate_ends, late_mt_lasts, late_proj_ends);
     $display("single-unit steps gate %0d m_t %0d proj %0d; odd shapes %0d", single_gate_ok,
              single_mt_ok, single_proj_ok, odd_ok);
+    $display(
+        "prefetch requests checked %0d, behind long rows %0d, widened %0d, at a limit past 2 %0d",
+        prefetch_checked, prefetch_narrow, prefetch_wide, prefetch_at_limit);
     $display("kills at points: %0d %0d %0d %0d %0d %0d", kill_hits[1], kill_hits[2], kill_hits[3],
              kill_hits[4], kill_hits[5], kill_hits[6]);
     if (errors != 0) begin
