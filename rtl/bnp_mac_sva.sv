@@ -18,6 +18,9 @@ module bnp_mac_sva
     input logic cmd_valid,
     input logic cmd_ready,
     input step_cmd_t cmd,
+    input logic done_valid,
+    input logic [TAG_W-1:0] done_tag,
+    input status_e done_status,
     input logic pop,
     input logic [1:0] valid,
     input logic head,
@@ -141,6 +144,41 @@ module bnp_mac_sva
   a_row_latency_back :
   assert property (bias_valid |-> $past(s0_fire && s0_eor, PIPE_STAGES + 1));
 
+  // Phase ends per step: one end for each phase in which this engine has a unit, none
+  // for a phase without one, and a step reported OK has given every end it owes
+  logic [STEP_TAGS-1:0] gate_end_seen;
+  logic [STEP_TAGS-1:0] proj_end_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_end_seen <= '0;
+      proj_end_seen <= '0;
+    end else begin
+      if (gate_end) begin
+        gate_end_seen[s0_tag] <= 1'b1;
+      end
+      if (proj_end) begin
+        proj_end_seen[s0_tag] <= 1'b1;
+      end
+      if (cmd_valid && cmd_ready) begin
+        gate_end_seen[cmd.tag] <= 1'b0;
+        proj_end_seen[cmd.tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_gate_end_once :
+  assert property (gate_end |-> !gate_end_seen[s0_tag] &&
+      engine_has_units(gate_units[s0_tag], ENGINE));
+  a_proj_end_once :
+  assert property (proj_end |-> !proj_end_seen[s0_tag] &&
+      engine_has_units(proj_units[s0_tag], ENGINE) && gate_end_seen[s0_tag] ==
+      engine_has_units(gate_units[s0_tag], ENGINE));
+  a_done_ends :
+  assert property (done_valid && done_status == ST_OK |->
+      gate_end_seen[done_tag] == engine_has_units(gate_units[done_tag], ENGINE) &&
+      proj_end_seen[done_tag] == engine_has_units(proj_units[done_tag], ENGINE));
+
   // Row room: credits cover the hold register and the skid rows
   a_owed_max :
   assert property (owed <= ROW_CREDITS);
@@ -172,6 +210,9 @@ bind bnp_mac bnp_mac_sva #(
     .cmd_valid(step.cmd_valid),
     .cmd_ready(step.cmd_ready),
     .cmd(step.cmd),
+    .done_valid(step.done_valid),
+    .done_tag(step.done_tag),
+    .done_status(step.done_status),
     .pop(pop),
     .valid(valid),
     .head(head),

@@ -189,6 +189,13 @@ module bnp_state_deal_formal
       cover (live[head] && slot_dealt[head] && slot_read_idle[head] && (slot_cells[head] > 2));
       deal_reach_younger : cover (handoff[0] && (deal_tag[0] != slot_tag[head]) && slot_valid[head]);
       deal_reach_stall : cover (deal_valid[0] && !deal_ready[0] && handoff[1]);
+      deal_reach_single :
+      cover (live[head] && slot_dealt[head] && slot_read_idle[head] && (slot_cells[head] == 1));
+      deal_reach_odd :
+      cover (live[head] && slot_dealt[head] && slot_read_idle[head] && (slot_cells[head] == 3));
+      deal_reach_drop :
+      cover (slot_valid[entry_slot[1][rd_ptr[1]]] && slot_drop[entry_slot[1][rd_ptr[1]]]
+          && entry_valid[1][rd_ptr[1]]);
     end
   end
 

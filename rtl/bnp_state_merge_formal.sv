@@ -313,6 +313,13 @@ module bnp_state_merge_formal
       merge_reach_wait_1 : cover (stall_missing[1]);
       merge_reach_discard : cover (in_take[0] && (live_hit[0] == '0) && (slot_drop != '0));
       merge_reach_younger : cover (merge_take && (merge_owner != head) && slot_valid[head]);
+      merge_reach_single : cover (merge_take && merge_last && (total[merge_owner] == POS_W'(1)));
+      merge_reach_odd_gate :
+      cover (merge_take && (take_pos + 1'b1 == POS_W'(slot_gate_units[merge_owner]))
+          && slot_gate_units[merge_owner][0] && (slot_gate_units[merge_owner] > 1));
+      merge_reach_odd_proj :
+      cover (merge_take && merge_last && slot_proj_units[merge_owner][0]
+          && (slot_proj_units[merge_owner] > 1));
     end
   end
 

@@ -59,6 +59,15 @@ module bnp_state_merge_sva
     return own_count(POS_W'(gate), e) + own_count(pos - POS_W'(gate), e);
   endfunction
 
+  // Unit index of engine e's k-th own unit of a step
+  function automatic logic [POS_W-1:0] own_index(input logic [POS_W-1:0] k,
+                                                 input logic [DIM_W-1:0] gate, input int e);
+    logic [POS_W-1:0] gate_own;
+    gate_own = own_count(POS_W'(gate), e);
+    if (k < gate_own) return (k << ENGINE_W) + POS_W'(e);
+    return ((k - gate_own) << ENGINE_W) + POS_W'(e);
+  endfunction
+
   // Columns merged per queue slot, and live columns taken from each engine
   logic [1:0][POS_W-1:0] merged;
   logic [ENGINES-1:0][1:0][POS_W-1:0] sent;
@@ -148,6 +157,13 @@ module bnp_state_merge_sva
                        sent[e][s] < own_total[e][s] &&
                        in_last[e] == (sent[e][s] + 1'b1 == own_total[e][s]));
 
+      // The k-th column of a step from engine e is of its k-th own unit, counted on from
+      // the gate phase into the projection phase
+      a_engine_unit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       in_take[e] && live_hit[e][s] |->
+                       POS_W'(in_col[e]) == own_index(sent[e][s], slot_gate_units[s], e));
+
       // Nothing lost or doubled
       a_merge_counts :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,6 +218,10 @@ module bnp_state_merge_sva
                    (own_merged[take_engine][merge_owner] + 1'b1 ==
                     own_total[take_engine][merge_owner]));
 
+  a_merge_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_take |-> POS_W'(merge_col) == take_unit);
+
   a_merge_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    merge_take && pending[take_engine][merge_owner] |->
@@ -219,6 +239,21 @@ module bnp_state_merge_sva
     cover property (@(posedge clk) disable iff (!rst_n)
                     in_valid[e] && !in_ready[e] && merge_valid && merge_engine != ENGINE_W'(e));
   end
+
+  // A step of one unit, and phases of an odd unit count ended by engine 0
+  c_merge_single :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  merge_take && merge_last && total[merge_owner] == POS_W'(1));
+
+  c_merge_odd_gate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  merge_take && take_pos + 1'b1 == POS_W'(slot_gate_units[merge_owner]) &&
+                  slot_gate_units[merge_owner][0] && slot_gate_units[merge_owner] > 1);
+
+  c_merge_odd_proj :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  merge_take && merge_last && slot_proj_units[merge_owner][0] &&
+                  slot_proj_units[merge_owner] > 1);
 
   c_merge_gate_end :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -54,7 +54,10 @@ module bnp_state_sva
     input logic [ENGINES-1:0][TAG_W-1:0] cstate_tag,
     input logic [ENGINES-1:0][COL_W-1:0] cstate_cell,
     input logic [ENGINES-1:0][CHUNK_W-1:0] cstate_chunk,
-    input logic [ENGINES-1:0] cstate_drop
+    input logic [ENGINES-1:0] cstate_drop,
+    input logic [1:0][DIM_W-1:0] slot_cells,
+    input logic [1:0] slot_dealt,
+    input logic [1:0] slot_read_idle
 );
 
   // Only the first record beat is kept when it covers every stream
@@ -261,6 +264,56 @@ module bnp_state_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      handoff |-> step_start || same_record || next_record);
 
+    // Per queue slot, as the deal proof counts them: the k-th record of a step handed to
+    // engine e is cell e + k * ENGINES, chunk after chunk, none of a younger step while
+    // the older live step has own records left, and a step dealt with nothing of it left
+    // in the prefetch has handed over every own record
+    logic [1:0] hit;
+    logic [1:0][DIM_W:0] records;
+    logic [1:0][CHUNK_W-1:0] chunks;
+    logic [1:0][DIM_W:0] own_total;
+
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      assign hit[s] = slot_valid[s] && !slot_drop[s] && (slot_tag[s] == cstate_tag[e]);
+      assign own_total[s] = ((DIM_W + 1)'(slot_cells[s]) + (DIM_W + 1)'(ENGINES - 1 - e)) >>
+          ENGINE_W;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || slot_new[s]) begin
+          records[s] <= '0;
+          chunks[s]  <= '0;
+        end else if (handoff && hit[s]) begin
+          if (32'(chunks[s]) == ACT_CHUNKS - 1) begin
+            records[s] <= records[s] + 1'b1;
+            chunks[s]  <= '0;
+          end else begin
+            chunks[s] <= chunks[s] + 1'b1;
+          end
+        end
+      end
+
+      a_deal_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       handoff && hit[s] |->
+                       records[s] < own_total[s] &&
+                       (DIM_W + 1)'(cstate_cell[e]) ==
+                       (records[s] << ENGINE_W) + (DIM_W + 1)'(e) &&
+                       cstate_chunk[e] == chunks[s]);
+
+      a_deal_step_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       handoff && hit[s] && head != 1'(s) |->
+                       !slot_valid[head] || slot_drop[head] || records[head] == own_total[head]);
+
+      a_deal_complete :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       slot_valid[s] && !slot_drop[s] && slot_dealt[s] && slot_read_idle[s] |->
+                       records[s] == own_total[s] && chunks[s] == '0);
+    end
+
+    a_deal_live :
+    assert property (@(posedge clk) disable iff (!rst_n) cstate_valid[e] |-> hit != '0);
+
     // Records hold until taken, unless their step is dropped
     a_cstate_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,5 +377,8 @@ bind bnp_state bnp_state_sva u_state_sva (
     .cstate_tag(u_prefetch.deal_tag),
     .cstate_cell(u_prefetch.deal_cell),
     .cstate_chunk(u_prefetch.deal_chunk),
-    .cstate_drop(u_prefetch.deal_drop)
+    .cstate_drop(u_prefetch.deal_drop),
+    .slot_cells(slot_cells),
+    .slot_dealt(slot_dealt),
+    .slot_read_idle(slot_read_idle)
 );

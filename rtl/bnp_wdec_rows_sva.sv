@@ -20,7 +20,10 @@ module bnp_wdec_rows_sva
 
     input logic                done_valid,
     input logic    [TAG_W-1:0] done_tag,
-    input status_e             done_status
+    input status_e             done_status,
+
+    input logic [1:0]            entry_stop,
+    input logic [1:0][TAG_W-1:0] entry_tag
 );
 
   layer_type_e [STEP_TAGS-1:0] ltype;
@@ -137,6 +140,25 @@ module bnp_wdec_rows_sva
     end
   end
 
+  // A failed or killed step is dropped from the queue in the cycle after its stop, so
+  // no group of it reaches the engine from then until its tag comes back
+  logic [STEP_TAGS-1:0] dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (entry_stop[s]) begin
+          dropped[entry_tag[s]] <= 1'b1;
+        end
+      end
+      if (cmd_valid) begin
+        dropped[cmd.tag] <= 1'b0;
+      end
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -154,6 +176,8 @@ module bnp_wdec_rows_sva
   a_in_phase_rows :
   assert property (in_take && group.eor && expect_meta.last |->
       32'(row_count[tag]) + 1 == 32'(engine_rows));
+  a_in_dropped :
+  assert property (in_take |-> !dropped[tag]);
   a_in_all :
   assert property (done_valid && done_status == ST_OK |-> final_taken[done_tag]);
 
@@ -171,7 +195,9 @@ bind bnp_wdec bnp_wdec_rows_sva #(
     .group      (grp[0].group),
     .done_valid (step.done_valid),
     .done_tag   (step.done_tag),
-    .done_status(step.done_status)
+    .done_status(step.done_status),
+    .entry_stop (stop),
+    .entry_tag  (entry_tag)
 );
 
 bind bnp_wdec bnp_wdec_rows_sva #(
@@ -186,5 +212,7 @@ bind bnp_wdec bnp_wdec_rows_sva #(
     .group      (grp[1].group),
     .done_valid (step.done_valid),
     .done_tag   (step.done_tag),
-    .done_status(step.done_status)
+    .done_status(step.done_status),
+    .entry_stop (stop),
+    .entry_tag  (entry_tag)
 );

@@ -1,6 +1,10 @@
 # Dealt order of the two row engines, by k-induction at the proof size. Task merge
 # proves that the state manager's column merge hands on the columns of each step in
 # unit order, phase after phase, under engines that present their own units in order.
+# Task deal proves that the state manager's prefetch hands record c of each step to
+# engine c mod 2, in cell order and oldest step first, and that a step dealt with
+# nothing of it left inside has handed over every record. The proof size has one chunk
+# per record, so the chunk order is checked only by the bound checker in simulation.
 # The cover tasks show that each harness reaches the behaviour its property is about.
 [tasks]
 merge prove
@@ -10,11 +14,9 @@ deal_cover cover deal
 
 [options]
 prove: mode prove
-merge: depth 2
+prove: depth 2
 cover: mode cover
-merge_cover: depth 24
-deal: depth 2
-deal_cover: depth 24
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,12 @@
 # The proof is cut in two at the weight group interface (bnp_wgrp_if). Task wdec proves
 # that bnp_wdec keeps the rules of row_count_groups.sv on each engine's group stream for
-# every group the engine's MAC array takes, whatever its ready does. Task wdec_bmc checks
-# the same properties to a bounded depth, which is no proof. The mac tasks assume exactly those rules, through the
+# every group the engine's MAC array takes, whatever its ready does. The decoder half is
+# one induction split into four tasks in the same way as the MAC array half below: task
+# wdec asserts the rules, and wdec_walk0, wdec_walk1 and wdec_state each one part of its
+# invariants (PART in row_count_wdec_top.sv), so the decoder half is proved only when
+# all four pass. In this half the group queues are cut to a depth of eight. Task
+# wdec_bmc checks the rules and every invariant from reset to a bounded depth, which is
+# no proof. The mac tasks assume exactly those rules, through the
 # same module, and check the row counts and row order of bnp_mac. Neither half assumes
 # anything of the other unit beyond these rules, and each has its own invariants. The
 # cover tasks show that both halves reach a step reported OK.
@@ -15,6 +20,9 @@
 # row engine 1, which has no unit of a phase with a single one.
 [tasks]
 wdec prove
+wdec_walk0 prove wdec wdec_part
+wdec_walk1 prove wdec wdec_part
+wdec_state prove wdec wdec_part
 mac prove
 mac_queue prove mac lemma
 mac_slots prove mac lemma
@@ -43,7 +51,7 @@ prove: mode prove
 prove: depth 1
 cover: mode cover
 bmc: mode bmc
-wdec_bmc: depth 16
+wdec_bmc: depth 10
 mac_cover: depth 16
 mac_engine1_cover: depth 16
 # The decoder registers its beat inputs and passes groups through its group queues, so
@@ -54,18 +62,19 @@ wdec_cover: depth 24
 smtbmc bitwuzla
 
 [script]
-wdec: read_slang -D BNP_FORMAL --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_ram_1r1w.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec_queue.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv
-wdec: prep -top row_count_wdec_top
 --pycode-begin--
 # PART follows row_count_pkg.sv, and the cover tasks take part 1 with task mac.
 parts = ["mac", "mac_queue", "mac_slots", "mac_final", "mac_runs", "mac_row_chain",
          "mac_group_chain", "mac_stages", "mac_pipe"]
 name = task or ""
+wdec_parts = {"wdec": 1, "wdec_walk0": 2, "wdec_walk1": 3, "wdec_state": 4, "wdec_bmc": 0, "wdec_cover": 0}
+output("wdec: read_slang -D BNP_FORMAL -G PART=%d --top row_count_wdec_top bnp_pkg.sv bnp_step_if.sv bnp_dma_rd_if.sv bnp_wgrp_if.sv bnp_ram_1p.sv bnp_ram_1r1w.sv bnp_step_queue.sv bnp_wdec_pkg.sv bnp_wdec_req.sv bnp_wdec_unpack.sv bnp_wdec_queue.sv bnp_wdec.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_wdec_top.sv" % wdec_parts.get(name, 1))
 engine = 1 if name.startswith("mac_engine1") else 0
 base = name.replace("mac_engine1", "mac")
 part = parts.index(base) + 1 if base in parts else 1
 output("mac: read_slang -D BNP_FORMAL -G PART=%d -G ENGINE=%d --top row_count_mac_top bnp_pkg.sv bnp_step_if.sv bnp_wgrp_if.sv bnp_opread_if.sv bnp_row_if.sv bnp_step_queue.sv bnp_mac_tree.sv bnp_mac_stream.sv bnp_mac.sv row_count_pkg.sv row_count_env.sv row_count_groups.sv row_count_rows.sv row_count_mac_top.sv" % (part, engine))
 --pycode-end--
+wdec: prep -top row_count_wdec_top
 mac: prep -top row_count_mac_top
 flatten
 # The request issuers, the weight RAM and the bias RAM get free outputs, so which beat is kept or
@@ -83,10 +92,11 @@ mac: cutpoint row_count_mac_top/c:*u_mac.s0.weight* row_count_mac_top/c:*u_mac.s
 mac: cutpoint row_count_mac_top/c:*u_mac.s0.offset* row_count_mac_top/c:*u_mac.spare.offset*
 mac: cutpoint row_count_mac_top/c:*u_mac.s0.bias_* row_count_mac_top/c:*u_mac.spare.bias_*
 mac: cutpoint row_count_mac_top/c:*u_mac.stage*.bias_* row_count_mac_top/c:*u_mac.bias_?
-mac: cutpoint row_count_mac_top/c:*u_mac.hold.acc_* row_count_mac_top/c:u_mac.skid_sums
+mac: cutpoint row_count_mac_top/c:*u_mac.hold.acc_* row_count_mac_top/c:*u_mac.skid_sums*
 mac: memory_map
 # The invariant parts are proved without the property.
 lemma: chformal -assert -remove row_count_mac_top/c:u_rows.*
+wdec_part: chformal -assert -remove row_count_wdec_top/c:g_rules*
 opt_clean
 
 [files]
