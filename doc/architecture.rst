@@ -2,30 +2,36 @@
 Besra-NPU architecture
 =========================
 
-Besra-NPU is built around one row engine of ``LANES`` weight lanes by ``STREAMS``
-streams. Each cycle the engine takes one group of ``LANES`` nonzeros of a weight
-row, reads the matching operand of every stream from a banked operand buffer, and
-adds the products into per-stream accumulators. Everything else in the block exists
-to keep that engine fed with groups and operands, to turn finished rows into cell
-state and outputs, and to share the engine fairly and safely between 16 tenants.
-The unit of work is the layer-step: one layer of one job for one frame of a batch.
+Besra-NPU is built around two row engines of ``LANES`` weight lanes by ``STREAMS``
+streams each. Each cycle an engine takes one group of ``LANES`` nonzeros of a weight
+row, reads the matching operand of every stream from its own copy of a banked operand
+buffer, and adds the products into per-stream accumulators. Both engines work on the
+same layer-step, each on its own cells or rows of it. Everything else in the block
+exists to keep the engines fed with groups and operands, to turn finished rows into
+cell state and outputs, and to share the engines fairly and safely between 16
+tenants. The unit of work is the layer-step: one layer of one job for one frame of a
+batch.
 
 .. code-block:: text
 
-   AXI4-Lite ──► bnp_host_if ──► bnp_job_fetch ──► bnp_sched ──► step commands
-                  │  ▲  regs         │ desc table      │  ▲            │
-                  │  └── bnp_contain ┘ (drain, abort,  │  │ done/err   ▼
-                  │      counters      reset)          │  │   ┌──────────────┐
-                  ▼                                    ▼  │   │ bnp_wdec     │ groups
-             completions                                  │   │   │          ▼
-                                                          │   │ bnp_opbuf ◄─ bnp_mac
-                                                          │   │   ▲ m_t      │ rows
-                                                          │   │   │          ▼
-                                                          │   │ bnp_cell ◄─ bnp_act
-                                                          │   │   │ columns
-                                                          │   │   ▼
-                                                          └───┤ bnp_state
-                                                              └──────────────┘
+   AXI4-Lite ──► bnp_host_if ──► bnp_job_fetch ──► bnp_sched ──► step commands to nine units,
+                  │  ▲  regs         │ desc table      ▲          a done or error from each
+                  │  └── bnp_contain ┘ (drain, abort,  │
+                  ▼      counters      reset)
+             completions
+
+                                       bnp_wdec
+                groups of units 0, 2 ... │    │ groups of units 1, 3 ...
+                                         ▼    ▼
+                       engine 0 ┌──────────┐ ┌──────────┐ engine 1
+     bnp_opbuf ─── copy 0 ─────►│ bnp_mac  │ │ bnp_mac  │◄───── copy 1 ─── bnp_opbuf
+     (two halves,               │ bnp_act  │ │ bnp_act  │
+      a copy per engine) ◄─ m_t─│ bnp_cell │ │ bnp_cell │─m_t ─► (both copies)
+                                └──────────┘ └──────────┘
+                       records ▲    │ columns  ▲    │
+                               │    ▼          │    ▼
+                  bnp_state: records dealt c mod 2, columns merged in unit order
+
    bnp_dma (AXI4 master, firewall, token buckets): clients descriptor, weight, bias,
    operand, state read, state write, completion
 
@@ -56,23 +62,26 @@ Units
        outstanding counts, post-reset quiet period, memory-side reset
    * - weight decoder
      - ``bnp_wdec``
-     - weight and bias streams, INT8 and INT4 unpack, row checks
+     - weight and bias streams, INT8 and INT4 unpack of two groups per cycle, row
+       checks, deal of units to the group queues of the two engines
    * - operand buffer
      - ``bnp_opbuf``
-     - two halves of ``LANES`` banks, half allocation, x and h loader, m_t port
-   * - MAC array
+     - two halves of ``LANES`` banks with one copy per engine, half allocation, x and
+       h loader, an m_t port and a read port per engine
+   * - MAC array, one per engine
      - ``bnp_mac``
      - multipliers, adder trees, input and recurrent accumulators, bias, hold
        register
-   * - activation unit
+   * - activation unit, one per engine
      - ``bnp_act``
      - requantization, GRU candidate combine, sigmoid and tanh, linear rows
-   * - cell update
+   * - cell update, one per engine
      - ``bnp_cell``
      - LSTM and GRU state update, output requantization, m_t hand-off
    * - state manager
      - ``bnp_state``
-     - c and GRU h prefetch, merged h, c and output writes, write completion
+     - c and GRU h prefetch and deal to the engines, column merge in unit order,
+       merged h, c and output writes, write completion
    * - containment
      - ``bnp_contain``
      - drain, abort and reset sequencing, counters
@@ -83,18 +92,19 @@ sides and a monitor modport for checkers.
 Step protocol
 =============
 
-The scheduler dispatches a step as one ``step_cmd_t`` to all six datapath units at
-once (operand buffer, weight decoder, MAC array, activation unit, cell update and
-state manager). The command carries everything a unit needs: tag, tenant, slot,
-layer, frame, the decoded layer fields, the frame's addresses, requantization pairs,
-the active mask and the zero mask (the reset mask on frame 0, zero otherwise).
+The scheduler dispatches a step as one ``step_cmd_t`` to all nine datapath units at
+once (operand buffer, weight decoder and state manager, and the MAC array, activation
+unit and cell update of each engine). The command carries everything a unit needs:
+tag, tenant, slot, layer, frame, the decoded layer fields, the frame's addresses,
+requantization pairs, the active mask and the zero mask (the reset mask on frame 0,
+zero otherwise).
 
 * Each unit keeps a queue of two commands: the step it is working on and the next.
   Its ``cmd_ready`` says the queue has room and never depends on ``cmd_valid``. All
-  six units use the same queue module, ``bnp_step_queue``, which holds the tag and the
+  nine units use the same queue module, ``bnp_step_queue``, which holds the tag and the
   unit's own fields of each command and reports the dones.
 * The scheduler raises ``cmd_valid`` for exactly one cycle, and only in a cycle in
-  which all six ``cmd_ready`` are high. Every unit takes the command in that cycle.
+  which all nine ``cmd_ready`` are high. Every unit takes the command in that cycle.
 * Each unit reports exactly one ``done`` per command, in command order, with status
   OK, its own error (window, bus, format), or aborted after a kill.
 * ``kill_valid`` with a tag makes a unit drop everything of that step: its queued
@@ -104,12 +114,15 @@ the active mask and the zero mask (the reset mask on frame 0, zero otherwise).
   is a kill in the cycle in which the unit decides a step's done: that step is
   reported as it stood. A unit's own error in the cycle of a kill is reported as the
   error, not as aborted.
-* A step is done when all six units report OK. The state manager reports only after
+* The MAC array, activation unit and cell update of an engine that has no cell or
+  row of a step (engine 1 of an LSTM or GRU step of one cell, or of an FC step of one
+  row) report that step OK in its turn, without waiting for any row.
+* A step is done when all nine units report OK. The state manager reports only after
   every write of the step has its B response, so the board then advances safely.
-* Tags are two bits. A tag is reused only after all six units have reported it.
+* Tags are two bits. A tag is reused only after all nine units have reported it.
 
 Because a unit takes a new command only when its queue has room, and the scheduler
-dispatches only when all six have room, at most two steps are in flight. Two steps
+dispatches only when all nine have room, at most two steps are in flight. Two steps
 in flight are never dependent, because a step is ready only when its predecessors
 are done.
 
@@ -118,21 +131,27 @@ Data flow of a step
 
 The weight decoder requests the step's matrices (gate or FC matrix, then the
 projection matrix of a projected LSTM) through the weight client, in bursts of at
-most 16 beats, and only while its 256-beat buffer has room for every beat requested.
-Bias beats come through the bias client into an eight-beat buffer, which covers 64
-rows. Both buffers are RAMs, and each is read ahead into a few beat registers in
-front of the unpacker (three weight beats, two bias beats), so the unpacker goes on
-to the next beat without a gap when that beat reached the buffer a few cycles
-earlier. The bias RAM has one port, and an arriving beat always takes it, because
-DMA beats cannot be held back. The decoder unpacks one group per cycle,
-checks every row (end-of-row after exactly K nonzeros, reserved bits zero, every
-column inside its part) and hands groups to the MAC array as ``wgroup_t``. A group
-carries its phase (gate or projection), its part (input or recurrent), start and
-end-of-row flags, and the row metadata: tag, row kind (gate, projection, FC), gate
-within the cell, index (the cell for gate rows, the row for projection and FC rows)
-and ``last``, which marks the last row of the phase. The end-of-row group carries
-the row's two biases. The decoder keeps a counter for the gate and cell of each row,
-so no division is needed for GRU's three rows per cell.
+most 16 beats, with at most 24 bursts in flight, and only while its 512-beat buffer
+has room for every beat requested. Bias beats come through the bias client, in
+bursts of up to 8 beats, into a 32-beat buffer, which covers 256 rows. Both buffers
+are RAMs, and each is read ahead into a few beat registers in front of the unpacker
+(four weight beats, two bias beats), so the unpacker goes on to the next beat
+without a gap when that beat reached the buffer a few cycles earlier. The bias RAM
+has one port, and an arriving beat always takes it, because DMA beats cannot be held
+back. When every stored bias beat is already read ahead, an arriving beat also goes
+straight into the read ahead, so a run of arriving beats cannot starve it.
+
+The decoder unpacks up to two groups per cycle, cut from a window of the two oldest
+beats, checks every row (end-of-row after exactly K nonzeros, reserved bits zero,
+every column inside its part) and writes each group into the group queue of its
+row's engine as ``wgroup_t`` (see Row engines). A group carries its phase (gate or
+projection), its part (input or recurrent), start and end-of-row flags, and the row
+metadata: tag, row kind (gate, projection, FC), gate within the cell, index (the
+cell for gate rows, the row for projection and FC rows) and ``last``, which marks
+the engine's last row of the phase. The end-of-row group carries the row's two
+biases. The decoder keeps a counter for the gate and cell of each row, so no
+division is needed for GRU's three rows per cell, and the engine of a row is the
+low bit of that cell or row index.
 
 Both beat streams are registered at the decoder's ports (valid, data, last and
 error), and the buffers and request issuers work from those registers, so a beat
@@ -142,35 +161,45 @@ off the RAM pins when the decoder is laid out on its own. The room accounting ne
 no change for the extra cycle. Room is reserved when a burst is requested and given
 back only when a beat is read from the buffer or discarded, and a beat waiting in
 the port register still counts as reserved. Every output of the decoder comes from
-its own flops. The step command fields go straight into the two entries of the
-command queue, while the kill, the request ready of each client and the MAC array's
-group ready enter the decoder's logic directly.
+its own flops, and each group queue drives its engine's group interface from a
+register. The step command fields go straight into the two entries of the command
+queue, while the kill, the request ready of each client and the MAC arrays' group
+ready enter the decoder's logic directly.
 
-The MAC array issues one operand read per group. Lane j reads bank j of the current
-half at the group's offset j, and the data returns two cycles later. The
-multipliers, the two halves of the adder tree and the accumulate are separate
-stages. The first tree stage adds the lanes of each quarter, the second adds the
-four quarters, each as a balanced tree of two adder levels at full size, and the
-accumulate is one 32-bit add. The start-of-row group loads the accumulators instead
-of adding, so nothing of an earlier row or a killed step can leak. At the end of a
+Each MAC array issues one operand read per group on its own read port. Lane j reads
+its engine's copy of bank j of the current half at the group's offset j, and the
+data returns two cycles later. The multipliers, the two halves of the adder tree and
+the accumulate are separate stages. The first tree stage adds the lanes of each
+quarter, the second adds the four quarters, each as a balanced tree of two adder
+levels at full size, and the accumulate is one 32-bit add. The start-of-row group
+loads the accumulators instead of adding, so nothing of an earlier row or a killed
+step can leak. At the end of a
 row both sums plus their biases (saturating) move into the hold register, which the
 activation unit drains; the sums of a row's last group are in the accumulators six
 cycles after its read and in the hold register seven. The array holds its group
 stream back before the read while the hold register and its skid rows could not
 take every row in flight, so nothing past the operand read ever stalls.
 
-Everything the array drives toward the weight decoder and the operand buffer comes
-from its own flops. Group acceptance is the state of a one-group skid register in
-front of the issue stage, which keeps the group stream at one group per cycle. The
-operand buffer's ``gate_ready`` and ``proj_ready`` with their tags and halves are
-registered on the way in, so a read goes out on the buffer's state of the cycle
-before. That is safe because the buffer drops a ready only after the phase's end
-pulse or a cycle after a kill; a read may still go out in the cycle of its step's
-kill, and the buffer keeps a killed step's halves past that cycle. The activation
-unit's ``row.ready`` moves only the hold register and the skid rows; it reaches the
-issue stage through the registered row credit count. The array's step commands wait
-in the shared two-entry ``bnp_step_queue``; a step is done the cycle after its final
-row is taken, or once nothing of a killed step is left in the array.
+The skid rows fill at most 8,192 bits of flops, two rows at full size and eight at
+the pnr size, and each row past the operand read holds one of the row credits (three
+at full size). Two skid rows and the hold register cover the round trip from the
+operand read to the activation unit's take, so rows of one group issue every
+``ACT_CHUNKS`` cycles (4 at full size). With one skid row at full size a one-group
+row issued every 5.5 cycles. The sums are a packed array, so synthesis keeps them as
+flops rather than treating them as a memory over its 4,096-bit limit.
+
+Everything the array drives toward the weight decoder and the operand buffer comes from
+its own flops. Group acceptance is the state of a one-group skid register in front of
+the issue stage, which keeps the group stream at one group per cycle. The operand
+buffer's ``gate_ready`` and ``proj_ready`` with their tags and halves are registered on
+the way in, so a read goes out on the buffer's state of the cycle before. That is safe
+because the buffer drops an engine's ready only after that engine's end pulse of the
+phase or a cycle after a kill. A read may still go out in the cycle of its step's kill,
+and the buffer keeps a killed step's halves past that cycle. The activation unit's
+``row.ready`` moves only the hold register and the skid rows; it reaches the issue stage
+through the registered row credit count. The array's step commands wait in the shared
+two-entry ``bnp_step_queue``; a step is done the cycle after its final row is taken, or
+once nothing of a killed step is left in the array.
 
 The activation unit takes a row as ``ACT_CHUNKS`` chunks of ``ACT_LANES`` streams
 (16 at full size), requantizes the two parts, adds them and saturates once, then
@@ -219,13 +248,14 @@ the output pair is read from the command queue by tag a stage ahead, and only th
 valid bits of the item pipeline are reset.
 
 The state manager prefetches cell records in cell order through the state-read
-client, zeroes the streams in the zero mask, and hands them over one chunk at a
-time. It merges the step's columns into 16-beat bursts per destination (h state,
-output, cell records), masks inactive streams with ``WSTRB`` and flushes every
-buffer at the end of the step. It reports the step done when the last write
-response is in. A one-column hold register sits in front of the merge stage, so the
-column ``ready`` toward the cell update is a flop and the cell update may send the
-next column while the merge stage waits for ring room.
+client, zeroes the streams in the zero mask, and hands them to the cell updates one
+chunk at a time. It takes the step's columns from both cell updates in unit order,
+merges them into 16-beat bursts per destination (h state, output, cell records),
+masks inactive streams with ``WSTRB`` and flushes every buffer at the end of the
+step. It reports the step done when the last write response is in. Each engine's
+columns pass a one-column hold register in front of the merge, so the column
+``ready`` toward each cell update is a flop and a cell update may send its next
+column while the merge waits for ring room or for the other engine.
 
 Row engines
 ===========
@@ -252,53 +282,100 @@ count of a phase (``phase_units``) and whether engine e has a unit in it
    * - interface, one per engine
      - what engine e sees
    * - ``grp[e]`` (decoder to MAC array)
-     - the groups of its own units in row order; ``row.last`` marks its last row of
-       each phase and ``row.index`` keeps the global cell or row index
+     - the groups of its own units in row order, with ``row.last`` on its last row of
+       each phase and ``row.index`` giving the cell or row index within the matrix
    * - ``opread[e]`` (MAC array and operand buffer)
-     - its own read port and copy of the banks; ``gate_end`` and ``proj_end`` after its
-       own last read of the phase
+     - its own read port and copy of the banks, with ``gate_end`` and ``proj_end`` after
+       its own last read of the phase
    * - ``mwr[e]`` (cell update to operand buffer)
-     - m_t columns of its own cells; ``last`` on its own last cell
+     - m_t columns of its own cells, with ``last`` on its own last cell
    * - ``cstate[e]`` (state manager to cell update)
      - the previous state of its own cells, in cell order
    * - ``col[e]`` (cell update to state manager)
-     - columns of its own units in unit order; ``last`` on its own last column of the
-       step
+     - columns of its own units in unit order, with ``last`` on its own last column of
+       the step
    * - ``step_mac[e]``, ``step_act[e]``, ``step_cell[e]``
      - the step command, kill and done of each engine unit
 
 The weight decoder unpacks two groups per cycle, cutting each pair from a window of
 two consecutive beats, so an INT4 beat's third group pairs with the next beat's
-first. It checks every row as before and writes each group into the group queue of
-its row's engine, which the engine's MAC array reads one group per cycle. The
-decoder works through one unit at a time at twice an engine's rate, so each queue
-holds half of the largest unit (``GROUP_QUEUE_DEPTH``, 128 groups), and the other
-engine's queue is refilled before it runs dry. Both groups of a cycle usually go to
-the same engine, so each queue is built as two 1R1W banks by slot parity, written
-two at a time and read alternately. A killed or failed step's groups are dropped
-from both queues. The weight buffer holds 512 beats with at most 24 weight bursts
-in flight, which leaves 8 of the 32 reads for the other clients, and the bias buffer
-holds 32 beats in bursts of up to 8.
+first and INT4 also reaches two groups per cycle. Each group takes its end-of-row
+flag from its own beat. A pair never spans two matrices, so the last group of a
+matrix with an odd group count goes alone. The decoder checks every row as before
+and writes each group into the group queue of its row's engine, which the engine's
+MAC array reads at one group per cycle.
 
-Every bank of each operand half has one copy per engine. The loader writes both
-copies of a column, and so does an m_t write. The two cell updates write m_t columns
-of cells of opposite parity, so with ``LANES`` even their columns land in different
-banks and both can be written in the same cycle. A half is released only after both
-engines have ended their reads of it, ``proj_ready`` rises only when both cell
-updates have written their last m_t, and the m_t half is released after both
-``proj_end``.
+The decoder works through one unit at a time at twice an engine's rate, so each
+queue holds half of the largest unit (``GROUP_QUEUE_DEPTH``, 128 groups, since a
+dense LSTM cell of 1,024 columns has 256), and the other engine's queue is refilled
+before it runs dry. Both groups of a cycle usually go to the same engine, so each
+queue is built as two 1R1W banks by slot parity, written two at a time and read
+alternately. This also keeps the rate on units with an odd group count (a GRU cell
+with K = 48 has nine groups at full size). The engine reads through a three-group
+output queue whose head drives the group interface from its own flops, and a group
+that finds the banks empty goes straight into that queue. A killed or failed step's
+groups are dropped from both queues at once by moving a pointer over them, the read
+pointer for the older step, whose groups lead, or the write pointer for the newer
+one, whose groups trail.
 
-The state manager prefetches cell records in cell order and hands each to the cell
-update of engine ``c mod 2`` through a buffer per engine. It takes finished columns
-from the two cell updates in the dealt order, one from engine 0, then one from engine
-1, and so on, so the merge stage and the writes behind it see the same column order
-as with one engine. An engine held at the merge waits only for an earlier unit of
-the other engine, whose groups, record and operands were all delivered before its
-own, so the two engines never wait on each other.
+Each bank is a ``bnp_ram_1r1w`` of 64 groups. With ``BNP_ASAP7_MACROS`` the wrapper
+tiles an array of depth 64 and over 4,096 bits from the platform's
+``fakeregfile_64x64`` macros, 64 bits of the group to a tile, so a bank is five macros
+at full size (314 bits), three at the pnr size and two at the proof size. The macro
+does not define a read of the entry written in the same cycle, so the queue reports
+room for a cycle's two groups only from the entries free before that cycle's read.
+A read in the same cycle therefore never makes room for a write, and a write never
+lands on the entry being read. The bound checker ``bnp_wdec_queue_sva`` asserts in
+every simulation that no bank reads and writes one address in the same cycle. The
+step rates of Besra-NPU verification, Performance, were measured with this rule.
+
+The weight buffer holds 512 beats with at most 24 weight bursts in flight, which
+leaves 8 of the 32 reads for the other clients. Both engines on INT8 rows need one
+weight beat per cycle, which at a round trip of about 286 cycles is 18 bursts in
+flight. The bias buffer holds 32 beats in bursts of up to 8, because the two engines
+on rows of one to four groups take up to half a row per cycle, and the 64 rows of
+an eight-beat buffer per round trip would hold them to one engine's rate. The bias
+bursts are among the 8 reads left outside the weight cap.
+
+Every bank of each operand half has one copy per engine, and each engine's array
+reads its own copy through its own read port. The loader writes both copies of a
+column, and so does an m_t write. The two cell updates write m_t columns of cells of
+opposite parity, so with ``LANES`` even their columns land in different banks and
+both can be written in the same cycle without arbitration. A half is released only
+after both engines have ended their reads of it, ``proj_ready`` rises only when both
+cell updates have written their last m_t, and the m_t half is released after both
+``proj_end``. Each engine's ``gate_ready`` and ``proj_ready`` drop with its own end
+pulse, and an engine without a unit in the phase counts as ended from the command.
+
+The state manager prefetches cell records in cell order into a 128-beat ring, with
+up to eight requests of 16 beats in flight, and hands record c to the cell update of
+engine ``c mod 2`` through a buffer of two beats per engine. That is one record at
+full size, where a record takes two beats of 32 streams, and two records in the pnr
+build, which keeps only the first beat of each record. A record leaves the ring only
+whole and only when its engine's buffer has room, so records reach the buffers in
+cell order. Both engines on four-group rows take a record every 8 cycles (LSTM) or
+every 6 (GRU), which at a round trip of about 290 cycles is up to 97 beats and seven
+requests in flight, so the ring and the eight requests keep ahead with one request
+to spare. The ring is two 64-beat banks by beat parity, so a record is read beside
+a landing beat written into the other bank.
+
+The column merge takes finished columns from the two cell updates in the dealt order,
+unit u of a phase from engine ``u mod 2``, with the count starting again at the
+projection phase. The merge stage and the writes behind it therefore see the same
+column order as with one engine. Columns of a dropped or unknown step are taken and
+discarded. An engine held at the merge waits only for an earlier unit of the other
+engine, whose groups, record and operands were all delivered before its own, so the
+two engines never wait on each other. The top-level test ``merge_stall`` holds the
+state reads back so that the engines wait at the merge, and the proof
+``engine_order`` shows at the proof size that the deal and the merge keep the dealt
+order (Besra-NPU verification).
 
 A step is done when every unit of both engines has reported it and every write has
 its response, and a kill reaches both engines. The scheduler therefore collects nine
 reports per step (operand buffer, decoder, state manager, and three per engine).
+The charge of a step counts the array cycles of the busier engine, with
+``ceil(units / 2)`` units per matrix (Besra-NPU interface, Scheduling), so the
+reference step is charged 36,864 array cycles.
 
 Operand-half allocation
 =======================
@@ -308,27 +385,35 @@ queue.
 
 * The loader loads the next step that needs operands into a half that is neither
   loaded nor claimed. It reads x_t (I columns) and then h_t-1 (R columns), one beat
-  per column, and writes column c into bank ``c mod LANES`` at entry
+  per column, and writes column c into both copies of bank ``c mod LANES`` at entry
   ``c / LANES``. Bytes of h_t-1 for streams in the zero mask are written as zero.
 * A load for the running step keeps up to eight requests of 64 beats in flight. A
-  load behind a running step keeps only one. A memory that serves ready IDs in turn
-  would otherwise give the prefetch as many beats as the weight stream, which needs
-  most of the read bandwidth, and the array would stall. One request is still enough
-  to load the next reference step during the projection phase of the running one.
+  load behind a running step keeps one, and one more for every group by which the
+  running step's longest rows fall short of ``ACT_CHUNKS``. A memory that serves
+  ready IDs in turn would otherwise give the prefetch as many beats as the weight
+  stream, which needs most of the read bandwidth, and the array would stall. One
+  request is still enough to load the next reference step during the projection
+  phase of the running one. Rows of fewer than ``ACT_CHUNKS`` groups wait on the
+  activation drain and leave bus time free, while one request at a time cannot load
+  the next step in the short time such a step runs. A load behind FC rows of one
+  group therefore keeps four requests at full size. At the pnr size, where
+  ``ACT_CHUNKS`` is 1, and behind rows of four or more groups it keeps one. Each
+  step's limit is worked out from its command as it enters the queue.
 * When a projected step becomes the running step, it claims the other half for m_t
   in that same cycle. If its own load has not started, it takes one free half for
   m_t and leaves the other to its loader.
-* The array reads the gate half when ``gate_ready`` shows the running step's tag.
-  It registers ``gate_ready`` and ``proj_ready`` on the way in, so the buffer lowers
-  a ready only after the phase's end pulse or a cycle after a kill, and keeps a killed
-  step's halves for at least that cycle.
-  When the array has issued the phase's last read it pulses ``gate_end``, and the
-  half is released two cycles later, after that read has left the RAM.
-* For a projected step, ``proj_ready`` rises when the cell update has written the
-  step's last m_t. That costs about 50 cycles, because the last rows are still in
+* Each engine's array reads the gate half when its ``gate_ready`` shows the running
+  step's tag. It registers ``gate_ready`` and ``proj_ready`` on the way in, so the
+  buffer lowers an engine's ready only after that engine's end pulse of the phase or
+  a cycle after a kill, and keeps a killed step's halves for at least that cycle.
+  When an array has issued its last read of the phase it pulses ``gate_end``. The
+  half is released two cycles after the pulse that completes both engines, after
+  the last read has left the RAM.
+* For a projected step, ``proj_ready`` rises when both cell updates have written
+  their last m_t. That costs about 50 cycles, because the last rows are still in
   the activation pipeline (21 stages at full size, 27 at pnr size) and the cell
-  pipeline (18 stages behind its input buffer) when the array finishes them.
-  ``proj_end`` releases the m_t half.
+  pipeline (18 stages behind its input buffer) when the arrays finish them. The
+  ``proj_end`` of both engines releases the m_t half.
 
 So a projected step's projection phase overlaps the next step's load, and a half is
 never written by two steps or read while it is written.
@@ -412,8 +497,8 @@ without a gap. A beat reaches ``WDATA`` four cycles after its read is decided.
 
 The weight stream has first call on the read port while its buffer has room. At a
 round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
-few in the DMA), 0.5 beat per cycle needs 10 bursts in flight, and its 256-beat
-buffer allows 16.
+few in the DMA), one beat per cycle for both engines needs 18 bursts in flight, and
+the decoder keeps up to 24, which its 512-beat buffer holds.
 
 The DMA counts reads and writes outstanding per tenant and per job slot. A job's
 completion waits until its slot's count is zero, so an error completion never
@@ -489,14 +574,33 @@ Budgets
    * - figure
      - value
    * - reference layer-step, array cycles
-     - 4,096 gate rows and 512 projection rows of 16 groups: 73,728
-   * - doorbell to interrupt, reference step
-     - at most 80,000; about 3,400 of overhead expected (descriptor reads 900,
-       operand load 1,750, projection interlock 50, last writes and completion 700)
+     - 2,048 gate rows and 256 projection rows of 16 groups on each engine: 36,864
+       (73,728 on one engine)
+   * - reads per reference step at INT8
+     - weights 36,864 beats, biases 576, x and h 1,024, cell records 2,048: 40,512
+       beats, so at INT8 the read port, not the array, bounds the step
+   * - reference steps back to back, 256-cycle latency, no R back-pressure
+     - at most 44,000 cycles per step at INT8 (the read port bounds it at 40,512), at
+       most 39,000 with INT4 gate and projection matrices (the arrays bound it at
+       36,864)
+   * - dense LSTM rows of 1,024 columns in INT4, GRU rows of four groups, FC rows of
+       one group, likewise
+     - within 5% of the larger of the charge and the step's read beats
+   * - doorbell to interrupt, reference step, 30% back-pressure
+     - at most 64,000. The read port bounds it at about 57,900 (40,512 beats at 0.7
+       beat per cycle), and the descriptor reads, the first operand load, the last
+       writes and the completion come on top.
    * - traffic per reference step
      - weights 2.36 MB, biases 37 KB, x, h and outputs 128 KB, cell records 256 KB
+   * - 1,024 live streams (16 batches x 5 layers x 100 frames/s)
+     - 8,000 steps a second at 44,000 cycles: 352 M of 400 M cycles, and reads of
+       20.7 GB/s of the port's 25.6 GB/s
    * - weight buffer
-     - 256 beats, 16 bursts in flight
+     - 512 beats, 24 bursts in flight (18 cover one beat per cycle)
+   * - bias buffer
+     - 32 beats in bursts of up to 8
+   * - group queues
+     - 2 x 128 groups
    * - reads in flight
      - 32 bursts of 1 KB cover 256 cycles at one beat per cycle
 
@@ -510,24 +614,37 @@ RAMs
      - size at full size
      - port use
    * - operand buffer
-     - 2 halves x 16 banks x 64 x 512 bits
-     - one port each; a half is read by the array or written, never both
+     - 2 halves x 2 copies x 16 banks x 64 x 512 bits
+     - one port each; a half is read by the arrays or written, never both, and a
+       write goes to both copies of its bank
    * - DMA write buffer, one per write client
      - 128 x 576 bits (a beat and its strobes) in two banks by beat parity
      - one port each; the banks take turns, one read while the other is written
    * - weight buffer
-     - 256 x 512 bits in two banks by beat parity
+     - 512 x 512 bits in two banks of 256 by beat parity
      - one port each, so a write and a read can go on in the same cycle
    * - bias buffer
-     - 8 x 512 bits, the first eight words of a 64 x 512 RAM (the smallest macro
+     - 32 x 512 bits, the first 32 words of a 64 x 512 RAM (the smallest macro
        depth)
      - one port, and the read ahead waits for a cycle without an arriving beat
+   * - group queues, one per engine
+     - 2 engines x 2 banks by slot parity x 64 x 314 bits (a ``wgroup_t``), each bank
+       a ``bnp_ram_1r1w`` of five ``fakeregfile_64x64`` tiles, 20 macros in all
+     - one write and one read port each, so a queue takes two groups and gives one
+       per cycle, and a write never goes to the entry read in the same cycle
+   * - state prefetch ring
+     - 128 x 512 bits in two banks of 64 by beat parity
+     - one port each, so a landing beat and a read of the other bank go on together
+   * - state write rings (h state, output, cell records)
+     - 3 x 64 x 512 bits
+     - one port each
    * - descriptor table
      - 32 slots x 8 layers, one decoded layer entry each, in two RAMs (descriptor
        fields, and bases, charge and step bytes)
      - one port each, read together by the scheduler. The fetcher writes a layer's
        fields after its checks and its sums five cycles later.
 
-Flops hold the accumulators, hold registers, tags, windows, buckets and counters.
+Flops hold the accumulators, hold registers, MAC skid rows (two rows of 4,096 bits at
+full size), tags, windows, buckets and counters.
 At the proof size the descriptor table has 8 entries, and its RAMs are padded to 64,
 the smallest macro depth, so that the table is a macro there too.

@@ -6,10 +6,11 @@ The plan was reviewed before any RTL was written, by reviewers who had only the
 requirements and the plan. Each finding below is a case that broke the plan, worked
 through step by step, with the fix that the plan now carries and the test or run that
 covers it. A second reading of the fixed plan found DR-14 to DR-18, and DR-19 came
-from a top-level test once the RTL ran. The last column
-names tests that run the case and pass today. A unit test named here runs at the pnr
-size under ``make test`` and at full size under ``make test-full``. Where a case has no
-directed test yet, the column says so.
+from a top-level test once the RTL ran. The review of the second row engine's plan
+gave DR-20 to DR-24 (see Second row engine). The last column names tests that run the
+case and pass today, except one in the section Second row engine, which says so. A
+unit test named here runs at the pnr size under ``make test`` and at full size under
+``make test-full``. Where a case has no directed test yet, the column says so.
 
 .. list-table::
    :header-rows: 1
@@ -117,7 +118,7 @@ directed test yet, the column says so.
        load gives 0.175, so the reference step takes about 85,700 cycles.
      - high
      - The weight stream has first call on the read port while its buffer has room,
-       with up to 16 bursts in flight.
+       with up to 16 bursts in flight (24 with the second row engine).
      - ``dma`` unit test (weight priority, 16 weight reads in flight); top-level ``ref_step``
        and ``bandwidth``
    * - DR-12
@@ -193,3 +194,87 @@ directed test yet, the column says so.
      - ``dma`` unit test (tenant reset with bursts on the bus and queued behind other
        tenants: none issued after the cut, the held ones answered, the others
        bit-exact); ``contain`` unit test (cut timing); top-level ``reset_writes``
+
+Second row engine
+=================
+
+The plan of the second row engine was reviewed in the same way, by a reviewer who had
+the requirements, the plan and our architecture and interface documents. No case showed
+a deadlock between the engines, a break of order at the deal and merge points, or a race
+on an operand half. The five findings of that review are about rates and register
+space, and the plan carries each fix. The plan's review (Design review of the architecture plan,
+section Second row engine) numbers them DR-14 to DR-18. They are DR-20 to DR-24 here,
+because this document had already used DR-14 to DR-19. DR-25 was not in the plan's
+review and was found by ``rate_fc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-20
+     - An eight-beat bias buffer filled in four-beat bursts holds 64 rows of biases
+       between the buffer and the bus. At a 270-cycle round trip that gives about 0.24
+       rows per cycle, and two engines on one-group rows take 0.5. An FC layer of
+       1,024 rows with K = 16 in INT8 (charge 2,048) would take about 4,300 cycles, and
+       a GRU of four-group rows would miss its bound by 2.1 times.
+     - high
+     - The bias buffer holds 32 beats in bursts of up to 8, in the same 64-word RAM.
+       Bias bursts are among the eight reads left outside the weight cap.
+     - top-level ``rate_gru`` (5,410 cycles per step against a bound of 5,578) and
+       ``rate_fc`` (2,049 against 2,150)
+   * - DR-21
+     - If both groups of a cycle are cut from one INT4 beat, the decoder gives two
+       groups and then one, 1.5 groups per cycle. The 73,728 groups of the INT4
+       reference step then take 49,152 cycles against a target of 39,000.
+     - high
+     - Each pair is cut from a window of two consecutive beats, and each group takes
+       its end-of-row flag from its own beat.
+     - ``wdec`` unit test (pairs across two beats, 1.95 groups per cycle on INT4 and
+       dense INT4 steps); top-level ``rate_ref_int4`` and ``rate_lstm_dense``
+   * - DR-22
+     - The decoder works through one unit at a time, so both groups of a cycle go to
+       one engine. A group queue with one write port would hold the decoder to one
+       group per cycle, the rate of one engine.
+     - medium
+     - Each group queue is two 1R1W banks by slot parity, written two at a time and
+       read alternately. This also covers units with an odd group count (a GRU cell
+       with K = 48 has nine groups).
+     - ``wdec`` unit test (1.95 groups per cycle with neither engine starved, both
+       queues full, GRU rows of three groups); top-level ``rate_ref_int8`` and
+       ``shapes`` (GRU rows of three and nine groups)
+   * - DR-23
+     - A GRU with I = H = 512 and K = 64 in INT4 reads 4,288 beats per step against a
+       charge of 3,072 array cycles, so no design can come within 5% of the charge.
+     - medium
+     - The targets of short rows are stated against the larger of the charge and the
+       step's read beats.
+     - top-level ``rate_gru``, ``rate_fc`` and ``rate_lstm_dense``, each of which
+       prints the charge, the read beats and its bound
+   * - DR-24
+     - ``CONFIG`` uses all 32 bits, so the engine count has no field there without
+       moving one that software of the first release reads.
+     - medium
+     - A read-only global register ``ENGINES`` at 0x034. ``CONFIG`` keeps its fields
+       and may change only in its minor release.
+     - ``host_if`` unit test (read after reset, a write that changes nothing);
+       top-level ``engines_reg`` (read, writes to ``ENGINES`` and ``CONFIG`` that change
+       nothing, the register header)
+   * - DR-25
+     - Two engines on FC rows of one group missed the FC bound with the bias fix in
+       place. The MAC array had one skid row at full size, so its row credits did not
+       cover the round trip from the operand read to the activation unit's take, and a
+       one-group row issued every 5.5 cycles instead of every 4. A load behind the
+       running step kept one request in flight, which could not bring in the next
+       step's 512 input beats while the short FC step ran.
+     - high
+     - The MAC array keeps two skid rows at full size (8,192 bits of flops), so it has
+       three row credits. A load behind a running step keeps one more request for each
+       group by which that step's longest rows fall short of ``ACT_CHUNKS``, four behind
+       one-group rows at full size (Besra-NPU architecture, Operand-half allocation).
+     - top-level ``rate_fc`` (2,049 cycles per step against a bound of 2,150);
+       ``opbuf`` unit test (the prefetch limit of each row length)

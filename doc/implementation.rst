@@ -12,6 +12,17 @@ Neither runs in CI, and the flow itself is not part of the repository.
 A figure below names the make target that measured it and says when it is not from the
 current RTL.
 
+Every figure of this document is of the RTL with one row engine, except the weight
+decoder's synthesis and floorplan at the end of Results. The second row engine changed
+the RTL of nine units (host_if, job_fetch, sched, wdec, opbuf, mac, act, cell and
+state), and neither ``make synth`` nor a whole ``make pnr-UNIT`` has run on it since. The RTL of
+contain and dma, and of the blocks act_lane, dma_wfeed and dma_wrport, has not changed
+beyond the shared package.
+At full size the block now has a second MAC array, activation unit and cell update, a
+second skid row of 4,096 bits of flops in each MAC array, a second copy of every
+operand bank, a 512-beat weight buffer, a 32-beat bias buffer and two group queues in
+register-file macros, none of which the synthesis figures below include.
+
 Status
 ======
 
@@ -29,13 +40,14 @@ against the last runs.
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
      - WNS +743.0 ps, TNS 0, worst path 1,734 ps from the scheduler's step tag to its
-       completion record
+       completion record, on the one-engine RTL. [To be filled: make synth on the
+       two-engine RTL]
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - every unit routed on the current RTL with every check met (opbuf, contain,
+     - every unit routed on the one-engine RTL with every check met (opbuf, contain,
        state, mac, host_if, sched, job_fetch, wdec, cell, act and dma), and the blocks
        act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +170.1 ps (dma,
        WC), a worst hold WNS of +5.2 ps (job_fetch and wdec, BC), and no router DRC
@@ -63,7 +75,7 @@ flow's checks. Resets are left out of that timing, because they are not buffered
 placement. No wire load is applied before placement, so the slack is optimistic by the
 wires.
 
-The last run, on the current RTL, took 36 minutes, of which Yosys took 32 on mostly one
+The last run, on the one-engine RTL, took 36 minutes, of which Yosys took 32 on mostly one
 core, with a peak of 8.1 GB in the timing step. The flow found no latch, loop, unmapped
 cell or net with two drivers, and no memory was left to flops. Every path met setup,
 and its timing is given in Status.
@@ -121,10 +133,22 @@ with registered read data. With ``BNP_ASAP7_MACROS`` it is tiled from the platfo
 fakeram macros (64 x 256, 128 x 64 and 256 x 256), because synthesis refuses arrays over
 4,096 bits, and without it the wrapper is a behavioural model. An array below the
 smallest macro depth (64) stays in flops, which happens only at the proof size.
-``bnp_ram_1r1w`` has one write and one read port and is kept to arrays of at most 4,096
-bits, which synthesis maps to flops.
+``bnp_ram_1r1w`` has one write and one read port. With ``BNP_ASAP7_MACROS`` an array
+of depth 64 and over 4,096 bits is tiled from the platform's 1R1W register file
+``fakeregfile_64x64``, 64 bits of the word to a tile, and a smaller array stays in
+flops. Only the group queues of the weight decoder are that large. Each of their four
+banks is 64 groups of 314 bits at full size (five tiles), 146 at the pnr size (three)
+and 118 at the proof size (two), so the decoder has 20 register-file macros at full
+size and 8 when it is laid out on its own. The macro leaves a read of the entry
+written in the same cycle undefined, so the queues never do that (Besra-NPU
+architecture, Row engines). The flop model of the wrapper returns the old word there,
+so simulation without the define cannot show such a read. On the two-engine RTL the
+weight decoder at the proof size has 8 ``fakeregfile_64x64``, 4 ``fakeram7_256x256``
+and 2 ``fakeram7_64x256`` after synthesis (see Results), and ``syn/report`` counts the
+register-file macros with the fakeram macros. The full-size count of ``make synth`` is
+not yet measured.
 
-The config lists the three macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a
+The config lists the four macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a
 halo of 2 um. Their views come in one corner only, so the same macro timing is used at
 WC and BC. The simulation models of the macros for the gate-level run are our own.
 
@@ -155,7 +179,9 @@ would hold in RAM and by sharing what one copy serves at the specified rate. The
 fetcher keeps its layer table in two macro RAMs written once per layer, and carries
 only narrow fields through the layer pipeline. The weight decoder keeps its bias buffer
 in a macro RAM read ahead into two beat registers, and its weight beat queue reorders
-slot numbers rather than 512-bit beats. The activation and cell units size their output
+slot numbers rather than 512-bit beats. An arriving beat's slot is found from the
+registered queue, so neither a pop nor a stop of the same cycle reaches the write of
+the 512-bit store. The activation and cell units size their output
 requantizers to their 16-bit inputs and read the output scale from the step queue by
 tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
 The DMA unit has one window check for the five read clients (the weight stream first)
@@ -360,7 +386,7 @@ Results
 =======
 
 Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the current RTL. A unit is routed when
+against the clock at the unit's own flops, on the one-engine RTL. A unit is routed when
 every net is routed with no router DRC violation. The hold buffers are those the flow
 adds after synthesis, and for a unit routed twice also those added on the routed wires
 (see Constraints and the port timing model). The detailed router ran with three threads,
@@ -538,3 +564,30 @@ table's figures are per corner. The flow's own final report reads once, so its B
 figures are not used. The hold step read once too when the weight decoder was laid out,
 so its repair there worked from -9.8 ps at BC where the per-corner figure of the same
 routed unit is -6.8 ps. It reads per corner now.
+
+Weight decoder on the two-engine RTL
+------------------------------------
+
+The weight decoder of two engines has been taken at the proof size through the
+synthesis and floorplan steps of the ``make pnr-wdec`` flow, and not yet through
+placement and routing. Its worst path at the floorplan runs from the step kill tag to
+the slot of the beat queue.
+
+.. list-table:: Weight decoder at the proof size, synthesis and floorplan of ``make pnr-wdec``
+   :header-rows: 1
+
+   * - figure
+     - two-engine RTL
+     - one-engine RTL (routed)
+   * - cells after synthesis
+     - 49,711
+     - 27,510
+   * - macros
+     - 8 ``fakeregfile_64x64``, 4 of 256 x 256, 2 of 64 x 256
+     - 16 of 128 x 64, 2 of 64 x 256
+   * - worst setup slack at WC
+     - +779.3 ps at the floorplan
+     - +221.5 ps routed
+
+The unit has not been placed or routed on the two-engine RTL. At 49,711 cells it is
+above the 40,000 cells that the flow routes as one block (see Layout).

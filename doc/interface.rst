@@ -1239,10 +1239,19 @@ Limits
    * - figure
      - value
    * - doorbell to interrupt (from the acceptance of the ``DRING_TAIL`` write to the
-       rise of ``irq``), one projected-LSTM layer-step (1,024 cells,
-       projection 512, 512 inputs, K = 256, 64 streams), 256-cycle memory latency,
-       30% backpressure
-     - at most 80,000 cycles
+       rise of ``irq``), a job of one frame and one projected-LSTM layer (1,024
+       cells, projection 512, 512 inputs, K = 256, 64 streams), 256-cycle memory
+       latency, 30% backpressure
+     - at most 64,000 cycles, within the 80,000 of the requirements (Requirements,
+       Use cases)
+   * - the same layer-step at INT8, steps of two or more jobs back to back,
+       256-cycle latency, no backpressure on R
+     - at most 44,000 cycles per step
+   * - the same with INT4 gate and projection matrices
+     - at most 39,000 cycles per step
+   * - dense LSTM rows of 1,024 columns in INT4, GRU rows of four groups and FC rows
+       of one group, under the same conditions
+     - within 5% of the larger of the step's charge and its read beats
    * - fairness, four backlogged tenants 8:4:2:2
      - each share within 3 points of its weight over every 200,000-cycle window
        after warm-up
@@ -1253,3 +1262,6 @@ Limits
      - 99.9% of outputs within 3 output LSBs, none beyond 8
    * - activation functions
      - within 2^-10 over the whole input range
+
+A step's read beats are those its memory formats give: the weight and bias beats of
+each matrix, one beat per column of x_t and h_t-1, and two beats per cell record.

@@ -46,14 +46,14 @@ it at run time.
        both AW and W) and neither before it is accepted.
    * - AXI4 memory
      - ``bnp_axi_mem``
-     - A sparse memory image behind a 512-bit slave. Each burst gets a random latency
-       in a set range (1 to 300 cycles by default) and every channel a random
-       back-pressure percentage. Read data of ready IDs is interleaved one beat at a
-       time. Address ranges can answer SLVERR or DECERR on reads or writes, write
-       responses in a range can be held, and ARREADY can be closed. Write data lands in
-       the image only when its response is sent. The model checks alignment, length,
-       4 KB crossings, size, burst type, cache and protection fields, payloads held
-       until ready, and valid and ready never unknown.
+     - A sparse memory image behind a 512-bit slave. Each burst gets a random latency in
+       a set range (1 to 300 cycles by default) and every channel a random back-pressure
+       percentage. Read data of ready IDs is interleaved one beat at a time. Address
+       ranges can answer SLVERR or DECERR on reads or writes, write responses in a range
+       can be held, ARREADY can be closed, and the read bursts of one ID can be given
+       extra latency. Write data lands in the image only when its response is sent. The
+       model checks alignment, length, 4 KB crossings, size, burst type, cache and
+       protection fields, payloads held until ready, and valid and ready never unknown.
    * - interrupt monitor
      - ``bnp_irq_mon``
      - Counts each tenant's interrupt rises, and counts a rise of a tenant outside the
@@ -135,6 +135,31 @@ record of the group is seen, and a record ends every older job of its group. Eac
 prints the bursts and write beats checked, the beats on lines of no client, the jobs
 fetched and how each ended.
 
+A deal monitor (``dv/tb/bnp_top_engines.svh``) follows the group stream of each row
+engine, and the tests of the two engines (``shapes``, ``engine_faults``,
+``engine_resets`` and ``merge_stall``) turn its checks on. Every group an engine takes
+must belong to a dispatched step and to one of the engine's own units (u mod 2 equal to
+its index), the engine must take its units in order and each whole (rows i, f, g, o or
+r, z, n of a cell in turn, opened by a start-of-row group), and ``last`` must come
+exactly on the final row of the engine's final unit of the phase. The columns that each
+cell update hands to the state manager follow the same rules: the engine's own units in
+order, the projection rows after the cells, exactly the destinations that the layer type
+writes, and ``last`` on the engine's final column of the step. The monitor also follows
+the step protocol on all nine step interfaces. Every command must be taken by all nine
+units in the same cycle, each unit must report exactly one done per command in command
+order, and a kill must reach the MAC array, activation unit and cell update of both
+engines in the same cycle. With ``deal_complete`` set, as in ``shapes`` and
+``merge_stall``, an engine's MAC array that reports a step done must have taken every
+unit dealt to it, and every column of both engines must have been handed over when the
+state manager reports the step. The monitor sees the columns as they are handed over,
+not the order in which the merge writes them, which only the bit-exact memory image
+covers (listed as a known issue).
+
+Every top-level test also checks the weight decoder's read limits on the bus: at most
+384 weight beats (24 bursts of 16) requested and not yet returned, and bias bursts of
+at most 8 beats. The beats are counted rather than the bursts because the DMA unit may
+split a burst at a page.
+
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice. The memory model, the register port
 and the test body each draw from a stream of their own, seeded from the test's name and
@@ -151,14 +176,19 @@ descriptor and layer descriptors, validates every field in the order of the vali
 table, decodes each matrix with its row checks, applies the window and bus-error faults
 of the tenant, runs every layer-step of every stream, and writes the outputs, state and
 completion record back into its own copy of the image. It also gives the array cycles
-that the scheduler must charge.
+that the scheduler must charge, with each matrix's units dealt to the two row engines.
 
 The rounding, saturation and activation functions exist once in the testbench, in
 ``bnp_arith_pkg`` (``dv/common``), which the reference model and the unit benches
 import. The ``ref_model`` unit test runs the model on 40 random jobs at the pnr size and
 16 at full size, with invalid descriptors and bad rows among them, and compares every
 result with the compressor's own integer model, which was written separately in Python.
-It also checks the activation table against the compressor's.
+It does so twice, once with cell counts and projection widths in multiples of ``LANES``
+and once with any count (one cell, odd counts, a projection of one row, and layers whose
+input or recurrent width is below ``LANES``). The charge of every job that runs is
+compared with the compressor's own sum, and a few charges worked by hand (the reference
+step's 36,864 among them) are checked as well. It also checks the activation table
+against the compressor's.
 
 Test data and the compressor
 ============================
@@ -174,8 +204,10 @@ written as ``NAME.mem`` (the memory image) and ``NAME.jobs`` (tenants, rings and
 The small committed cases are in ``dv/tests/cases``. The others are written into the
 run directory by the test's ``prepare`` script. ``bnp_cases_formats.py`` writes the
 directed format cases and the accuracy stacks, ``bnp_cases_random.py`` the random
-cases, ``bnp_cases_corner.py`` the corner cases, and ``bnp_cases_carry.py`` the address
-carry cases.
+cases, ``bnp_cases_corner.py`` the corner cases, ``bnp_cases_carry.py`` the address
+carry cases, and ``bnp_cases_engines.py`` the cases that the two row engines share
+unevenly. A matrix part need not start or end on a bank boundary, so the compressor
+picks each bank's columns from those of the part that fall in the bank.
 
 The compressor also holds an integer model of the arithmetic, separate from the
 SystemVerilog one. The ``ref_model`` unit test and the random test compare the two, and
@@ -252,13 +284,17 @@ in ``make test-full``.
      - what it runs
    * - ``host_if``
      - the host interface with containment behind it, against a register model of the
-       specification
+       specification, with ``ENGINES`` read after reset and written without effect
    * - ``job_fetch``
      - rings and completion room, descriptor reads with random latency and errors, a
-       scheduler side with random ready and frees, and the descriptor table
+       scheduler side with random ready and frees, and the descriptor table, whose
+       charges are checked against the charge over two engines on cell and projection
+       counts that split unevenly (one, odd counts, the upper limits)
    * - ``sched``
      - the scheduler against models of the dependency board, fair queueing and
-       completions
+       completions, with nine units that report each step in random order. Every unit
+       must at some time be the last to report a step, and one that reports long after
+       the other eight must keep the tag and the board waiting.
    * - ``dma``
      - random clients against an AXI4 memory model and a reference of splitting,
        firewall, buckets, busy counts, quiet period, memory-side reset and tenant reset.
@@ -270,17 +306,42 @@ in ``make test-full``.
        ``dma_reset_count`` runs the full size on a seed whose memory-side reset starts in
        the cycle after a write burst was granted.
    * - ``wdec``
-     - steps packed from the memory formats, DMA models, and checks of every group and
-       every done report
+     - steps packed from the memory formats, with DMA models. Every group is checked on
+       its engine's stream against the bench's own deal of units, and every done
+       report against the step. Directed steps have odd cell counts, one LSTM or GRU
+       cell, a projection of one row, FC layers of one and three rows and GRU rows of
+       three groups. The bench fills both group queues with the decoder held and kills
+       a step there three ways: the step being unpacked with the next one queued, and
+       the newer and the older of two queued steps. It also kills one while the engines
+       are at least four units apart. No group of a killed step may be taken more than
+       one cycle after the kill, and the step beside it must come out whole. Weight
+       bursts in flight must never pass 24 and must reach 24, and bias bursts must
+       never pass 8 beats and must reach 8. Three steps run
+       without latency and must reach 1.95 groups per cycle with neither engine
+       starved: INT8, INT4 (with pairs cut across two beats) and a dense INT4 LSTM.
    * - ``opbuf``
-     - the operand buffer with memory, array, m_t writer and scheduler models, including
-       twelve projected steps back to back
+     - the operand buffer with memory, two array models, two m_t writers and a
+       scheduler model, including projected steps back to back. Both engines read one
+       half in the same cycle and write m_t pairs in one cycle, one engine ends each
+       phase far behind the other, engine 1 has no unit in phases of a single unit,
+       and widths and cell counts need not be multiples of ``LANES``. Kills come at six
+       points (one engine ended, one last m_t written, projection reading, one engine
+       ended the projection, and single-unit gate and projection phases). No step is
+       reported before both engines ended its phases, no ready comes early or drops
+       early, and both engines always see the same halves. Row lengths around
+       ``ACT_CHUNKS`` groups are drawn, and a load behind a live running step must keep
+       within that step's prefetch limit. At full size the bench must reach a limit
+       above two, and at the pnr size, where every limit is one, it must never see a
+       second request in flight behind the running step.
    * - ``mac``
      - random groups and an operand buffer model, with every row checked against sums
-       computed from the specification
+       computed from the specification. ``mac_engine1`` runs the same bench as row
+       engine 1, which gets only the odd units, with steps and phases in which it has
+       none, some of them killed.
    * - ``act``
      - random steps of every layer type, checked chunk by chunk, with kills and a reset.
        ``act_late_kill`` and ``act_kill_next`` run the kill timings at full size.
+       ``act_engine1`` runs the bench as row engine 1.
    * - ``act_gru_rate``
      - one GRU layer of four-group rows fed as fast as the MAC array finishes them,
        which must take no more than its array cycles plus the unit's depth
@@ -289,9 +350,20 @@ in ``make test-full``.
    * - ``cell``
      - random steps of every layer type, checked column by column and m_t by m_t.
        ``cell_late_kill`` runs the full size with killed inputs left on show.
+       ``cell_engine1`` runs the bench as row engine 1, with steps in which it has no
+       unit, some of them killed, and projected steps in which it has no projection
+       row, so its last cell column ends its part of the step.
    * - ``state``
-     - the state manager with memory, column source, cell-record sink and scheduler
-       models
+     - the state manager with memory, scheduler, and per-engine column source and
+       cell-record sink models. Every merged column must be the next unit in dealt
+       order, come from the engine that owns it and carry that engine's data, and every
+       column must be merged by the step's done. Each destination's bursts must go out
+       in column order, and every record must reach the engine of its cell. The bench runs odd
+       unit counts and single units, one engine far slower than the other each way
+       round, kills while the engines are at different units, and cell records held
+       back by 900 to 1,200 cycles of latency. At 256 cycles of latency a step of
+       ``MAX_COLS`` cells must hand over every record when it is due, at one cell every
+       8 cycles (LSTM) and every 6 (GRU) across both engines.
    * - ``contain``
      - counters and tenant sequencing against models of the other units
    * - ``step_queue``
@@ -305,10 +377,11 @@ in ``make test-full``.
 Top-level tests
 ===============
 
-``ref_step``, ``bandwidth``, ``multi_layer``, ``gru``, ``int4``, ``two_tenants`` and
-``addr_carry_full`` run at full size in ``make test``. ``accuracy_full``, ``formats_full``
-and ``largest_matrix`` run at full size in ``make test-full``, and ``make formats-full``
-and ``make largest-matrix`` run the last two alone. The others run at the pnr size.
+``ref_step``, ``ref_step_latency``, ``bandwidth``, the five ``rate_`` tests,
+``multi_layer``, ``gru``, ``int4``, ``two_tenants`` and ``addr_carry_full`` run at full
+size in ``make test``. ``accuracy_full``, ``formats_full`` and ``largest_matrix`` run at
+full size in ``make test-full``, and ``make formats-full`` and ``make largest-matrix``
+run the last two alone. The others run at the pnr size.
 
 .. list-table::
    :header-rows: 1
@@ -316,9 +389,29 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
 
    * - test
      - what it runs
-   * - ``ref_step``, ``bandwidth``
+   * - ``ref_step``, ``ref_step_latency``, ``bandwidth``
      - the reference projected-LSTM step, alone and back to back, at 256-cycle latency
-       with 30% random back-pressure
+       with 30% random back-pressure. ``ref_step`` checks the requirement of 80,000
+       cycles from doorbell to interrupt and the step's traffic, ``ref_step_latency``
+       the 64,000 cycles of two engines.
+   * - ``rate_ref_int8``, ``rate_ref_int4``, ``rate_lstm_dense``, ``rate_gru``,
+       ``rate_fc``
+     - steps back to back at 256-cycle latency without back-pressure: the reference
+       step at INT8 and with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells),
+       a GRU with rows of four groups (512 inputs, 512 cells, INT8) and an FC layer of
+       1,024 one-group rows on 512 inputs. A test runs two jobs of a few frames on
+       different stream groups, then two jobs of more frames, each batch timed from its
+       doorbell to the AW of its last completion record. The figure per step is the
+       difference of the two times over the difference of their steps, so the start and
+       end of a batch cancel. The test prints the step's charge and its read beats as
+       the memory formats give them (weights, biases at 8 rows a beat, x and h at one
+       beat a column, cell records at two beats a cell), checks that the extra steps read
+       exactly those beats on the bus and that the model charges the rule's charge, and
+       prints the read port at steady state (cycles with an R beat, and beats, average
+       and peak bursts outstanding of each read ID). Every job is bit-exact, and the
+       bound is checked last (see Performance for each test's bound). ``+rate_latency=N``
+       runs a probe at another latency, which the test prints as outside the targets'
+       conditions.
    * - ``multi_layer``, ``gru``, ``int4``
      - layer types and formats, bit-exact
    * - ``formats``, ``formats_full``
@@ -365,9 +458,9 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
        a GRU, an LSTM and an FC layer. Several invalid fields in one job report the first in
        table order, so a bad ``reset_mask`` comes before a bad ``model_ptr`` and the second
        ``in_width`` rule after ``proj``. The record names the layer of the failing field, no
-       burst but the descriptor reads and the record goes out, and four jobs with shifts of
-       unused pairs, projection pointers of other layer types and one active stream run
-       bit-exact.
+       burst but the descriptor reads and the record goes out, and five jobs with an FC
+       layer of 6 rows (not a multiple of ``LANES``), shifts of unused pairs, projection
+       pointers of other layer types and one active stream run bit-exact.
    * - ``irq_masks``
      - each interrupt cause with the other one masked. Clean records with only ``ERR`` enabled
        and dropped doorbell or consumer writes with only ``CPL`` enabled keep ``irq`` low. A
@@ -413,6 +506,55 @@ and ``make largest-matrix`` run the last two alone. The others run at the pnr si
        their write responses are held, so no reservation outlives the reset, and they run
        bit-exact. The descriptor read during the reset starts no job, and writes of the
        ring size and base during the reset answer SLVERR and change nothing.
+   * - ``shapes``
+     - shapes that the two row engines share unevenly, each case bit-exact and run as in
+       ``formats``: odd cell counts, a single cell, projections of one and three rows, FC
+       layers of one and three rows, GRU rows of three and nine groups, a dense LSTM and
+       one as wide as the build allows with an odd cell count, INT4 and INT8 mixed in one
+       model, and projected and plain layers whose steps alternate. Every step must be
+       closed by both engines, each having taken its share of every phase (the units u
+       with u mod 2 equal to its index), and each case must show the shape it is named
+       for.
+   * - ``engine_faults``
+     - a faulty tenant's step of 63 cells fails while both engines are inside its gate
+       matrix: SLVERR on a weight beat in mid-row of engine-1 cell 61, a row fault in
+       gate g of the same cell, and an abort once the weight reads pass cell 41. At the
+       fault each engine must be at a cell of its own away from both ends of the matrix,
+       and the other tenant's step must already be dispatched behind it. In a fourth
+       scenario the faulty tenant's step is queued behind a long step of the other
+       tenant and draws SLVERR on its second weight beat while the engines still take
+       the running step's groups. The decoder must report the failure after the beat,
+       the engines must go on taking groups of the running step, and the failed job's
+       record must show the bus error. The faulty job's record must equal the model's
+       in every scenario, and the other tenant's jobs end bit-exact.
+   * - ``engine_resets``
+     - a block reset and then a memory-side reset, each once both engines have taken 60
+       groups of a step with odd cell and projection counts, and the memory-side reset
+       only while the tenant also has a burst in flight. ``ENGINES`` is read at the
+       release edge of the block reset, a descriptor read taken during the memory-side
+       reset must show ARVALID in the first cycle after its release, and a second block
+       reset is followed by a ``QUANTUM`` write at the release edge. The job cut by the
+       memory-side reset ends with status 3, and the jobs posted during each reset end
+       bit-exact.
+   * - ``merge_stall``
+     - every state read answered at least 800 cycles late (``+state_delay=N``), on five
+       tenants, so the engines wait on their cell records and at the merge. Three have
+       odd cell counts. Tenant 8 runs an LSTM of 73 cells with one-group rows, whose last
+       cell record comes alone in the step's last burst, and tenant 9 an FC layer of 31
+       rows of 32 groups, both over 16 frames. The test fails unless an engine waited
+       at the merge, in some cycle, for a column that the other engine owed while that
+       engine took groups and the state writes flowed. It prints these waits, split by
+       whether the owed column is of the waiting column's own step or of an older one.
+       Each engine must take its own units in order and whole, and all of them. No job
+       may hang and every job ends bit-exact.
+   * - ``engines_reg``
+     - ``ENGINES`` reads 2 in the first cycle after reset and after a second block
+       reset, and the register header gives it at 0x034. Writes of every byte lane to
+       ``ENGINES`` and to ``CONFIG`` are answered OKAY and change neither, nor any other
+       register that holds still while the block is idle, and a write and a read of
+       ``ENGINES`` opened together read 2 in each of three orders. ``CONFIG`` keeps the
+       field layout of release 1.0 in the register header and reads exactly the value of
+       release 1.0, and the two offsets after ``ENGINES`` still answer SLVERR.
    * - ``ignored_fields``
      - nonzero bits in every field that the memory formats ignore: descriptor bits 63:56,
        the model header's version, the reserved bits of each layer descriptor, bits 31:22
@@ -478,6 +620,11 @@ fault (read and write bus errors, window denial, field error and row fault) in e
 of a step, each followed by a clean job checked bit-exact, and ends with a stretch at
 90% memory back-pressure.
 
+``engine_resets`` asserts the block reset and then the memory-side reset while both row
+engines are in the middle of one step, and checks the first access after each, as the
+table of top-level tests gives. ``engine_faults`` does the same for a bus error, a row
+fault and an abort, each with another tenant's step queued behind the failing one.
+
 Isolation
 ---------
 
@@ -540,7 +687,9 @@ stream inactive, against a memory model with a fixed latency and back-pressure o
 channel. From the first edge after reset it fails on any X or Z on a valid, a ready or
 the interrupt, and at the end it compares the whole memory image with the one that the
 compressor's integer model predicts. ``make gate-rtl`` runs the same bench on the RTL in
-Verilator. Note that the script is the gate bench's own, not one of the top-level tests.
+Verilator with ``BNP_ASAP7_MACROS``, our models of the macros and the bound checkers,
+so the group queues run on the register-file model under their collision check. The
+case's charge is computed over two engines. Note that the script is the gate bench's own, not one of the top-level tests.
 ``make gate`` takes the netlist of the pnr flow's synthesis, runs that synthesis first
 when the netlist is missing, or takes the one that ``GATE_NETLIST`` names. The last run
 took 20 minutes for that synthesis and 11 minutes for the rest, and Icarus needed
@@ -573,7 +722,7 @@ which ``make formal-ci`` cuts to 300 s.
    * - ``sched_board``
      - The scheduler sends step (l, t) only while its job holds its slot without an
        error or an abort, with l and t inside the job, after (l-1, t) and (l, t-1) are
-       reported OK by all six units, once, and with its tag free. A slot returns to the
+       reported OK by all nine units, once, and with its tag free. A slot returns to the
        fetcher only with no step in flight.
      - k-induction, smtbmc with bitwuzla
      - proved, k = 12
@@ -590,19 +739,46 @@ which ``make formal-ci`` cuts to 300 s.
      - k-induction, smtbmc with yices
      - proved, k = 4
    * - ``row_count_wdec``
-     - Every group the weight decoder hands to the MAC array carries a live step's tag
-       and phase. Rows come in the step's order without interleaving inside a row, a row
-       starts exactly when none of its step is open and holds exactly K / LANES groups
-       with the row end on the last, and a step reported OK has handed over its last
-       group.
-     - k-induction, smtbmc with bitwuzla
-     - proved, k = 1
+     - On the group stream of each engine, every group the MAC array takes carries a
+       live step's tag and phase. The engine's rows are those of its own units, in the
+       step's order without interleaving inside a row. A row starts exactly when none
+       of its step is open and holds exactly K / LANES groups with the row end on the
+       last, and a step reported OK has handed over the last group of both engines.
+     - k-induction, smtbmc with bitwuzla, in four tasks
+     - not proved on the two-engine decoder: the rules and state tasks proved (k = 1),
+       the two walk tasks undecided within 1,200 s, see below
    * - ``row_count_mac``
      - Under exactly those group rules, assumed, every row the MAC array accumulates
        holds K / LANES groups of one row, and a step's rows leave the array once each,
-       in order, all before its OK.
-     - k-induction, smtbmc with bitwuzla, in nine tasks
+       in order, all before its OK. The nine tasks prove the array as row engine 0, and
+       nine ``row_count_mac_engine1`` tasks again as row engine 1, which has no unit in a
+       phase of one.
+     - k-induction, smtbmc with bitwuzla, in nine tasks per engine
      - proved, k = 1
+   * - ``wdec_queue``
+     - One engine's group queue at a depth of eight: every group taken is the next one
+       its step wrote, none of a step stopped a cycle earlier, a live step with groups
+       left has one inside, and no bank is read at the address written in the same
+       cycle.
+     - k-induction, smtbmc with bitwuzla
+     - proved, k = 2
+   * - ``engine_order_merge``
+     - The state manager's column merge hands on the columns of each step in unit order,
+       phase after phase: unit u of a phase from engine ``u mod 2``, the step's last
+       column marked, every live column taken from an engine merged once or waiting in
+       its hold, and columns of dropped or unknown steps never kept. The engines are
+       free but present their own units in order.
+     - k-induction, smtbmc with bitwuzla
+     - proved, k = 2
+   * - ``engine_order_deal``
+     - The prefetch hands record c of the oldest step with records left to engine
+       ``c mod 2``, in cell order, and a step dealt with nothing of it left inside has
+       handed over every record. The ring's beat counts and the ring and buffer data
+       are free, so a record may be served whenever the ring could hold it. A record is
+       one chunk at the proof size, so the chunk order is checked only by the bound
+       checker in simulation.
+     - k-induction, smtbmc with bitwuzla
+     - proved, k = 2
    * - ``host_windows``
      - The windows the DMA unit reads always equal a model of the register map built
        from the AXI4-Lite writes the slave accepted, merged under WSTRB and taking effect
@@ -662,14 +838,59 @@ meets the assumptions of that part's own task, and that task rules the failure o
 Together the nine tasks check the induction step of all the invariants at k = 1, one
 part at a time, and the invariant tasks do not use the property. The MAC array half is
 therefore proved only when all nine pass. Beyond these parts the tasks assume the group
-rules, which ``row_count_wdec`` proves the decoder keeps, and the scheduler's command
-rules of ``row_count_env.sv``, as the decoder half does. Every task uses bitwuzla,
-because yices did not close the row chain or the slot facts in the time bitwuzla
-needs. The cover task ``row_count_mac_cover`` runs under the assumptions of task
-``row_count_mac``, and still reaches the first step reported OK (step 13) and a row
-leaving while a killed step drains (step 10). With a group issued twice planted in a
-copy of the RTL (the skid register left valid after the issue stage takes it from
-there), the induction step of ``row_count_mac_runs`` fails.
+rules, which ``row_count_wdec`` is meant to prove the decoder keeps, and the
+scheduler's command rules of ``row_count_env.sv``, as the decoder half does. Every task
+uses bitwuzla, because yices did not close the row chain or the slot facts in the time
+bitwuzla needs. The cover task ``row_count_mac_cover`` runs under the assumptions of
+task ``row_count_mac``, and still reaches the first step reported OK (step 12) and a
+row leaving while a killed step drains (step 10). With a group issued twice planted in
+a copy of the RTL of one engine (the skid register left valid after the issue stage
+takes it from there), the induction step of ``row_count_mac_runs`` failed.
+
+With two row engines both halves are taken per engine. The group rules of
+``row_count_groups.sv`` take an engine index and follow only that engine's units, whose
+rows come in unit order with the last one marked. The decoder half checks one copy of
+the rules on each engine's group stream, and a step reported OK must have handed over
+the final group of both. The MAC array half is proved twice, by the nine
+``row_count_mac`` tasks as engine 0 and by the nine ``row_count_mac_engine1`` tasks as
+engine 1, whose cover task ``row_count_mac_engine1_cover`` also reaches a step in which
+that engine has no unit. On the two-engine decoder the harness cuts both group queues to a depth of eight,
+and the decoder half is split like the MAC array half into four tasks. Task
+``row_count_wdec`` asserts the group rules of both engines, ``row_count_wdec_state``
+ties the step queue entries and the unpacker's registers to each engine's checker
+state, and ``row_count_wdec_walk0`` and ``row_count_wdec_walk1`` each walk every group
+still inside one engine's queue (the three output places, the bank read, the eight bank
+words and the check stage) back to where the unpacker stands. The rules and state tasks
+prove at k = 1 (21 s and 48 s), but neither walk task closed within ``FORMAL_LIMIT``,
+and a single induction over all the invariants ran past 20 minutes with bitwuzla and
+10 with yices. The decoder half, and with it the end-to-end row count, is therefore
+not proved for two engines, and both walk tasks are listed as known issues. The bounded
+task ``row_count_wdec_bmc`` asserts the rules and every invariant from reset and finds
+no counterexample within 10 cycles (346 s), which is no proof. The decoder's rules run
+as SVA in every simulation.
+
+The group queue of one engine is proved on its own in ``dv/formal/wdec_queue`` at a
+depth of eight (k = 2, 65 s). Every group an engine takes is the next one its step
+wrote, none of a step that stopped a cycle earlier, the queue holds a group of every
+live step that has groups left to go out, and neither bank is read at the address
+written in the same cycle. With the same-cycle read credit of room put back in a copy
+of the RTL, the induction step of the last check failed.
+
+The dealt order of the two engines is proved in ``dv/formal/engine_order``, in two
+harnesses that each keep the state manager's own step queue with free scheduler commands
+and kills. Task ``merge`` runs ``bnp_state_merge`` under engines that present their own
+units in order at random times, and task ``deal`` runs ``bnp_state_prefetch`` with a
+free DMA read port and free cell-update ready. In the deal harness the ring's beat
+counts are cut points, so a record may leave whenever the ring could hold it, and the
+ring data is free. Both properties are also concurrent assertions of
+``bnp_state_merge_sva.sv`` and ``bnp_state_sva.sv``, which every simulation runs. The
+cover tasks reach, for the merge, the end of a gate phase and of a step with both
+phases, each engine held while the other's unit is merged and while the next unit has
+not come, a discarded column of a dropped step, a column of the younger step, a step of
+a single unit and phases of odd counts. For the deal they reach an engine-1 hand-off
+past its first cell, a hand-off of the younger step, engine 0 held while engine 1 takes
+a record, whole steps of one, three and more cells, and a dropped step's record in
+engine 1's buffer.
 
 The scheduler proofs need invariants that tie the tag table, the frames done and the
 slot states to the checker's bookkeeping, and that bound every finish tag against the
@@ -697,8 +918,10 @@ The scheduler proofs write their traces to VCD through Yosys ``sim`` from the wi
 file (``vcd_sim``), because the solver's own VCD dump took over ten minutes per cover
 trace of that harness.
 
-The times below are from the proofs of the last ``make ci`` run, one task at a time
-beside the coverage run, on two cores.
+The times below are from the proofs of the last timed ``make ci`` run, one task at a
+time beside the coverage run, on two cores. That run was on the RTL of one row engine,
+before the proofs of the second engine existed, so the table lacks their tasks and
+the row count tasks name the earlier harness.
 
 .. list-table::
    :header-rows: 1
@@ -780,7 +1003,7 @@ known. ``coverage-<unit> FILE:LINES reason`` names uncovered lines of a unit, wh
 excuse a unit below 90% only when counting them would lift it to 90%, and
 ``coverage-bin NAME reason`` names a bin.
 
-The cover groups of ``dv/tb/bnp_top_cov.sv`` have 128 bins.
+The cover groups of ``dv/tb/bnp_top_cov.sv`` have 137 bins.
 
 .. list-table::
    :header-rows: 1
@@ -806,6 +1029,11 @@ The cover groups of ``dv/tb/bnp_top_cov.sv`` have 128 bins.
        data of the DMA unit
    * - ``cg_tenant_command``
      - drain, abort and reset of a tenant, their releases, enable and disable
+   * - ``cg_engines``
+     - units of a step's gate phase (one, odd, even) and of its projection phase (none,
+       one, odd, even), as dealt to the two engines
+   * - ``cg_merge_wait``
+     - each engine's cell update held at the column merge
 
 The descriptor-read stall is reached by back-pressure, with AR held low and then four
 layer tables that each straddle a 4 KB page (``client_stalls``). The bias-read,
@@ -822,7 +1050,9 @@ its users saturate away, one the saturation of the wait monitor's charge sum, an
 the accumulator saturation of the MAC array. Because of the last one, the data cannot
 tell whether the suite saturates an accumulator.
 
-The figures below are from the coverage run of the timed ``make ci`` in Results.
+The figures below are from the coverage run of the timed ``make ci`` in Results, which
+was on the RTL of one row engine. ``make coverage`` has not run on the two-engine RTL
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -899,11 +1129,12 @@ Mutation testing
 ``dv/mutants/table.tsv`` holds 67 deliberate test bugs. Each row is a one-line fault in
 the RTL, given as its file, line, old text, new text and the test that must catch it,
 with its unit and its class (34 control, 33 datapath). No row is ever applied to the RTL
-itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has
-slang elaborate the copy at both sizes, and runs the row's test there. For a top-level
-test the copy's bench holds only that test's body, which builds several times faster.
-A failed check or assertion of the test, or its cycle watchdog, kills a mutant. A build
-error or a wall-clock time-out does not.
+itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has slang
+elaborate the copy at both sizes, and runs the row's test there. For a top-level test
+the copy's bench holds only that test's body, which builds several times faster. A
+failed check or assertion of the test, or its cycle watchdog, kills a mutant. A build
+error or a wall-clock time-out does not. [To be filled: the rows drawn over the lines
+changed for the second row engine, with their count, classes and results.]
 
 Each test first runs once on an unmutated copy, and a row whose test fails there is
 skipped. The run fails on a survivor that is neither proved nor waived, on a row that
@@ -1191,19 +1422,87 @@ tests first.
 
 In the last timed run of ``make ci`` on two cores, from a fresh clone with an empty
 cache, the whole table took 1,199 s. All 67 rows passed (61 killed, 5 proved equivalent
-and 1 waived).
+and 1 waived). That run was on the one-engine RTL, and the table has not run on the
+two-engine RTL.
 
 Results
 =======
 
-Every target below is quoted from the requirements with its section, and "none stated"
-marks a figure that they set no target for. A figure marked "earlier RTL" was measured
-before later changes to the RTL and has not been measured again. The others come from
-the last whole run of ``make ci`` on the current RTL, or from a run of the row's own
-target on it. A miss is marked as one in the result.
+Every target below is quoted from the requirements or from the Besra-NPU interface
+with its section, and "none stated" marks a figure that they set no target for. A
+figure marked "one-engine RTL" was measured on the RTL of a single row engine, before
+the second engine was added, and has not been measured again. The others come from a
+run of the row's own target on the two-engine RTL. A miss is marked as one in the
+result.
 
 Performance
 -----------
+
+The step rates of the two engines are in one table. Each test runs steps of two jobs
+back to back at full size, 256 cycles of latency and no back-pressure, and prints the
+figure per step, the step's charge and its read beats (the table of top-level tests
+gives how they are timed). The bound of the last three is 5% above the larger of the
+charge and the read beats (Besra-NPU interface, Limits). Every row is from a
+``make test`` run on the current RTL, with the group queues in register-file macros
+and the loader's prefetch limit for short rows (Besra-NPU architecture, Row engines
+and Operand-half allocation).
+
+.. list-table:: Step rates, ``make test-NAME`` at full size
+   :header-rows: 1
+   :widths: 16 26 9 9 10 12 18
+
+   * - test
+     - layer, frames per job in the two batches
+     - charge
+     - read beats
+     - bound
+     - cycles per step
+     - result
+   * - ``rate_ref_int8``
+     - reference projected LSTM at INT8 (512 inputs, 1,024 cells, projection 512,
+       K = 256), 1 and 4
+     - 36,864
+     - 40,512
+     - 44,000 (target)
+     - 41,545
+     - met, bit-exact, 2.6% above the read beats
+   * - ``rate_ref_int4``
+     - the same with INT4 gate and projection matrices, 1 and 4
+     - 36,864
+     - 28,225
+     - 39,000 (target)
+     - 37,528
+     - met, bit-exact, 1.8% above the charge
+   * - ``rate_lstm_dense``
+     - dense INT4 LSTM, 512 inputs and 512 cells (rows of 1,024 columns), 1 and 3
+     - 65,536
+     - 45,995
+     - 68,813
+     - 65,672
+     - met, bit-exact, 0.2% above the charge
+   * - ``rate_gru``
+     - GRU of four-group rows at INT8, 512 inputs and 512 cells, 2 and 10
+     - 3,072
+     - 5,312
+     - 5,578
+     - 5,410
+     - met, bit-exact, 1.8% above the read beats
+   * - ``rate_fc``
+     - FC layer of 1,024 one-group rows at INT8 on 512 inputs, 2 and 18
+     - 2,048
+     - 1,152
+     - 2,150
+     - 2,049
+     - met, bit-exact, 0.05% above the charge
+
+At 41,545 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
+8,000 steps a second) need 332 M of the 400 M cycles, and the 40,512 read beats of a
+step come to 20.74 GB/s of the port's 25.6 GB/s. ``rate_ref_int8`` prints both.
+
+The DMA unit's weight read port keeps at most 16 bursts in flight, so the decoder's
+limit of 24 is reached only in its unit bench. At 400 cycles of read latency, outside
+the targets' conditions, ``rate_ref_int8`` takes 60,975 cycles a step with 256 weight
+beats outstanding. This is listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1215,15 +1514,19 @@ Performance
      - measured by
    * - reference projected-LSTM layer-step, full size, 64 streams, doorbell to
        interrupt, 256-cycle latency, 30% random back-pressure
-     - 77,568 cycles, bit-exact
+     - 60,136 cycles, bit-exact
      - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
        random backpressure (Requirements, Use cases)
      - ``make test-ref_step``
+   * - the same, against the target of two engines
+     - 60,056 cycles, bit-exact
+     - at most 64,000 cycles, bit-exact (Besra-NPU interface, Limits)
+     - ``make test-ref_step_latency``
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
-     - 75,064 cycles per step, 1,336 more than its 73,728 array cycles, so 512 live
-       streams (4,000 steps a second) take 300 M of the 400 M cycles, against 295 M
-       sized, a miss of 5 M that is listed as a known issue. The test checks each step's
-       share against the 80,000-cycle limit of one step.
+     - 58,788 cycles per step from the doorbell to the last interrupt, 21,924 more than
+       the charge of 36,864, so 512 live streams (4,000 steps a second) take 235 M of
+       the 400 M cycles. The test checks each step's share against the 80,000-cycle
+       limit of one step.
      - 512 live streams (8 batches x 5 layers x 100 frames/s) need 295 M of 400 M
        cycles (Requirements, Sizing)
      - ``make test-bandwidth``
@@ -1231,7 +1534,7 @@ Performance
      - 2,789,696 bytes per step on the bus (2,593,024 read, 196,672 written), equal to
        the tenant's byte counters, against 2,789,376 by the token-bucket rule, so
        11.16 GB/s at 4,000 steps a second, under the port's 25.6 GB/s, which the test
-       checks
+       checks, the same on the two-engine RTL as on one engine
      - about 2.7 MB per batch layer-step, 10.7 GB/s of the port's 25.6 GB/s
        (Requirements, Sizing)
      - ``make test-ref_step``
@@ -1243,32 +1546,41 @@ Performance
        again at 250 to 260, against the test's floor of 99%. The weight stream alone
        (16 reads) gave 91.75% at 256 cycles and 32 reads gave 79.40% at 600 cycles, in
        runs made to show that the check fails. One beat per cycle each way is checked
-       at 1 to 4 cycles.
+       at 1 to 4 cycles. The DMA unit has not changed since.
      - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
        full at up to 256 cycles of latency (Requirements, Sizing)
      - ``make test-dma_pnr``
    * - GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle
        latency, doorbell to interrupt against array cycles charged
-     - 15,614 for 6,144, 21,863 for 12,288, 34,326 for 24,576
+     - 15,614 for 6,144, 21,863 for 12,288, 34,326 for 24,576 (one-engine RTL, with
+       the charge of one engine)
      - none stated
      - ``make test-formats``
    * - the same at full size (K = 32, 64, 128), 16 frames of 768 rows
-     - 84,902 for 49,152, 84,934 for 49,152, 115,717 for 98,304
+     - 84,902 for 49,152, 84,934 for 49,152, 115,717 for 98,304 (one-engine RTL,
+       likewise)
      - none stated
      - ``make test-full``
    * - GRU layer of 144 rows of four groups into the activation unit, full size
      - 601 cycles from the first array cycle to the last chunk, no array stall
+       (one-engine RTL)
      - none stated (the test asks for the 576 array cycles plus the unit's depth of 25)
      - ``make test-act_gru_rate``
    * - dense projected LSTM, gate matrix of 4,096 rows by 1,024 columns, projection of
        512 rows with K = 256, one frame of 64 streams, full size
-     - bit-exact, 273,257 cycles doorbell to interrupt for 270,336 array cycles
+     - bit-exact, 273,257 cycles doorbell to interrupt for 270,336 array cycles of
+       one engine (one-engine RTL)
      - matrices up to 4,096 rows by 1,024 columns, dense allowed (Requirements,
        Architecture), no cycle target
      - ``make test-full``
 
 Tenants
 -------
+
+The figures of this table come from the logs of the four tests in runs on the
+two-engine RTL, where every charge is about half that of one engine, before the group
+queues moved into macros. A step length given as of one engine is the charge that the
+case had there.
 
 .. list-table::
    :header-rows: 1
@@ -1279,7 +1591,7 @@ Tenants
      - target
      - measured by
    * - fair shares of four backlogged tenants 8:4:2:2 on a reduced model (2,112-cycle
-       steps), every 200,000-cycle window of 1,000,000 cycles after 100,000 of warm-up
+       steps on one engine), every 200,000-cycle window of 1,000,000 cycles after 100,000 of warm-up
      - worst error 1.1 points
      - each tenant's share within 3 points of its weight over every 200,000-cycle window
        after warm-up (Requirements, Use cases)
@@ -1294,7 +1606,7 @@ Tenants
      - none stated (the test asks for 25% less 3 points)
      - ``make test-fairness``
    * - two tenants 4:2 beside a rate-limited tenant
-     - 66.8% of their cycles to the heavier
+     - 66.7% of their cycles to the heavier
      - none stated (the test asks for 66.7% within 3 points)
      - ``make test-bucket_limit``
    * - isolation, one tenant with an out-of-window pointer, a wrong K count, SLVERR on
@@ -1308,14 +1620,14 @@ Tenants
        bit-identical to a run without it (Requirements, Use cases)
      - ``make test-isolation``
    * - waits of those two tenants, as steps of each other tenant in one wait
-     - Missed in the literal form. Tenant 6 (2,048-cycle steps) waited through up to 2
+     - Missed in the literal form. Tenant 6 (steps of up to 1,024 array cycles) waited through up to 2
        steps of tenant 11 and 2 of the faulting tenant, tenant 11 through at most 1 of
        each, and 21 waits saw more than one step of one other tenant. The test checks
        the start-time fair queueing bound (see Isolation).
      - the others' waits keep the use-case-2 bound (Requirements, Use cases)
      - ``make test-isolation``
    * - tenants running at once
-     - 16, with 32 jobs of 2,112-cycle steps. The job of tenant 9 that reads weights in
+     - 16, with 32 jobs of 2,112-cycle steps on one engine. The job of tenant 9 that reads weights in
        tenant 4's window was the only error completion (status 2), the other 31 ended
        OK and bit-exact, and every tenant's first step came after at most one step of
        each other tenant (12 steps of others at most, counted from the read of its
@@ -1326,6 +1638,13 @@ Tenants
 
 Accuracy and formats
 --------------------
+
+The accuracy figures in the table are of the one-engine RTL. On the current two-engine
+RTL, ``formats`` and ``accuracy`` passed in the ``make test`` run of Tests, proofs and
+CI. An earlier run of ``accuracy`` on two engines, before the group queues moved into
+macros, had both stacks at 100.0000% within 3 LSB and none beyond 8 (worst 2.17 LSB for
+the LSTM stack and 2.11 LSB for the GRU stack). ``accuracy_full`` has not run on the
+two-engine RTL. The activation function has not changed.
 
 .. list-table::
    :header-rows: 1
@@ -1385,28 +1704,34 @@ Tests, proofs and CI
      - target
      - measured by
    * - each reset alone in mid-traffic, and an access in the first cycle after it ends
-     - passed for ``rst_n`` alone and with ``axi_rst_n``, for ``axi_rst_n`` alone, and
-       for every reset in each phase of a step
+     - passed for ``rst_n`` alone and with ``axi_rst_n``, for ``axi_rst_n`` alone, for
+       every reset in each phase of a step, and for the block and the memory-side reset
+       while both engines are in mid-step
      - test each reset alone, in mid-traffic, and an access in the first cycle after
        each reset ends (Requirements, paragraph on resets)
      - ``make test-block_reset``, ``make test-memory_reset``, ``make
-       test-step_phases``
+       test-step_phases``, ``make test-engine_resets``
    * - corner cases (a window ending on a burst's last byte, tenant reset with writes
        outstanding, SLVERR in mid-row, state carried across doorbells, cell-state
        saturation)
      - passed
      - each tested (Requirements, Verification)
      - ``make test-corner``, ``make test-reset_writes``
-   * - ``make test`` suite, 22 unit and 36 top-level tests
-     - 58 passed, none failed, in the instrumented build that ``make ci`` runs
+   * - ``make test`` suite, 25 unit and 47 top-level tests
+     - 72 passed and none failed on the current two-engine RTL, ``accuracy``
+       included. ``merge_stall`` saw 12 waits of an engine at the merge for a column
+       that the other engine owed while it took groups, 4 of them across a step
+       boundary, the longest 99 cycles. The instrumented build that ``make ci`` runs
+       has not run the suite on two engines. On the one-engine RTL the suite of 58
+       tests passed whole there.
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
-     - ``make coverage``
+     - ``make test``
    * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, 18 of
        them with a faulty tenant, 376 jobs
      - 53 passed, none failed, with the bench's checks of AXI IDs per client (87,649
        bursts) and of each write beat's strobes against the active streams of its job
-       (277,728 beats), in 392 s with two simulations at a time
+       (277,728 beats), in 392 s with two simulations at a time (one-engine RTL)
      - none stated
      - ``make regress``
    * - random regression, seeds 201 to 600 at the pnr size and 201 to 304 at full size,
@@ -1416,43 +1741,53 @@ Tests, proofs and CI
        against their job's streams, in 6 and 4 minutes with two simulations at a time.
        The run predates the scheduler's rule that a job which held its slot under
        ``ABORT`` ends aborted, which the random test does not reach because it writes
-       no ``ABORT``.
+       no ``ABORT`` (one-engine RTL).
      - none stated
      - ``make regress`` in the two runs of Random test
-   * - the 13 unit tests at full size and the three long top-level tests
-     - 16 passed, none failed, in 365 s with two tests at a time, beside a CI run and the gate run
+   * - the unit tests at full size and the three long top-level tests
+     - 16 of 16 passed in 365 s with two tests at a time, beside a CI run and the gate
+       run (one-engine RTL, before ``mac_engine1``, ``act_engine1`` and
+       ``cell_engine1`` made the unit tests at full size 16)
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds
-     - clean, with 8 waivers, each with its reason
+     - clean on the two-engine RTL, with 8 waivers, each with its reason
      - Verilator -Wall and slang on each shipped build, every waiver with a reason
        (Requirements, Verification and sign-off)
      - ``make lint``
    * - elaboration of the full and pnr builds, flat and with the hierarchy kept
-     - no latch, loop, undriven or multiply driven net
+     - no latch, loop, undriven or multiply driven net on the two-engine RTL
      - no unintended latch, combinational loop, undriven or multiply driven net
        (Requirements, Verification and sign-off)
      - ``make elab``
    * - line and branch coverage per unit, ``make test`` suite merged
      - every unit at 100% of lines, and at least 95.5% of branches (sched lowest), 128 of
        128 bins hit, 3 unreachable ``default`` arms excluded, each with its reason
+       (one-engine RTL, before the 9 bins of the engine cover groups)
      - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
        plan's cover points (Requirements, Verification and sign-off)
      - ``make coverage``
    * - proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames)
-     - wavefront order proved (k = 12), wait bound for a candidate without debt proved
-       (k = 14), bursts inside their tenant's windows proved (k = 4), window registers
-       following the register map proved (k = 4). K nonzeros per row is proved for the
-       decoder half (k = 1) and for the MAC array half (k = 1, in nine tasks that each
-       assume the others' invariants one cycle late).
+     - On the two-engine RTL, wavefront order proved (k = 12), wait bound for a
+       candidate without debt proved (k = 14), bursts inside their tenant's windows
+       proved (k = 4), window registers following the register map proved (k = 4),
+       the dealt order of the state deal and column merge proved (k = 2), and K groups
+       per row proved for the MAC array half as each engine (k = 1, in nine tasks per
+       engine that each assume the others' invariants one cycle late). The group queue
+       of one engine proved at a depth of eight (k = 2). The decoder half of K per
+       row is not proved for two engines: its rules and state tasks prove (k = 1), but
+       the two walk tasks over the group queues did not close within 1,200 s (listed
+       as known issues), so K per row is not proved end to end.
      - every row consumes exactly K nonzeros, no beat leaves its tenant's windows,
        scheduler wait is bounded, no step starts before its wavefront predecessors,
        proved at small sizes (Requirements, Verification)
      - ``make formal``
    * - mutation testing, the whole table of 67 one-line faults
-     - 67 of 67 passed within the timed ``make ci`` below. 61 are killed, 5 proved
-       equivalent and 1 waived as equivalent (m68). m08, m60 and m72 are proved by eqy,
-       m33 by abc ``dprove`` and m42 by identical netlists (see Equivalent survivors).
+     - 67 of 67 passed within the timed ``make ci`` below, on the one-engine RTL. 61 are
+       killed, 5 proved equivalent and 1 waived as equivalent (m68). m08, m60 and m72
+       are proved by eqy, m33 by abc ``dprove`` and m42 by identical netlists (see
+       Equivalent survivors). [To be filled: the table with the rows of the second row
+       engine, run on the two-engine RTL.]
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
      - ``make ci`` (``make mutants`` with the proofs at the pnr size)
@@ -1461,15 +1796,19 @@ Tests, proofs and CI
      - passed, with every control output known at every edge after reset and the memory
        image and completion record equal to the compressor's model, 1,595 cycles
        (1,359 from doorbell to interrupt) in 662 s of simulation beside other runs
+       (one-engine RTL). The netlist run has not run on two engines. The same bench on
+       the two-engine RTL with the ``fakeregfile_64x64`` models (``make gate-rtl``)
+       passed, 1,206 cycles from doorbell to interrupt.
      - the synthesized netlist passes one top-level test and, started from X in Icarus,
        leaves reset with every control output known (Requirements, Verification and
        sign-off)
-     - ``make gate``
+     - ``make gate``, ``make gate-rtl``
    * - CI time
      - 2,754 s (46 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
        an empty compiler cache, on two cores while a layout run used the others. Lint
        and elaboration took under a minute. The coverage run took 1,501 s with the
        proofs beside it (14 proved, 6 covers reached), and the mutation table 1,199 s.
+       This was the one-engine RTL, and ``make ci`` has not been timed since.
      - about half an hour, with coverage, formal and mutants added to lint, test and
        elab (Requirements, Verification and sign-off), and at most 90 minutes on the
        two-core CI machine

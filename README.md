@@ -1,31 +1,39 @@
 # Besra-NPU
 
-Besra-NPU is a multi-tenant streaming recurrent-network inference engine. One row engine
-of 16 weight lanes by 64 streams (1,024 INT8 multiply-accumulates) runs LSTM,
+Besra-NPU is a multi-tenant streaming recurrent-network inference engine. Two row engines,
+each of 16 weight lanes by 64 streams (1,024 INT8 multiply-accumulates), run LSTM,
 projected-LSTM, GRU and fully-connected layers on row- and bank-balanced sparse weights in
-INT8 or INT4, for batches of up to 64 streams with per-stream state. Sixteen tenants post
-jobs on their own descriptor rings and share the engine by fair queueing in array cycles,
-each confined to its own memory windows. The block has a 32-bit AXI4-Lite register slave
-and one 512-bit AXI4 memory master, on one clock at 400 MHz.
+INT8 or INT4, for batches of up to 64 streams with per-stream state. Both engines work on
+the same layer-step and take its cells or rows in turn. Sixteen tenants post jobs on their
+own descriptor rings and share the engines by fair queueing in array cycles, each confined
+to its own memory windows. The block has a 32-bit AXI4-Lite register slave and one 512-bit
+AXI4 memory master, on one clock at 400 MHz.
 
 ```
-            ┌──────────┐   ┌───────────┐   ┌───────┐  step commands to the six datapath units
-AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├──────────────────────────────┐
-            └┬────▲────┘   └───────────┘   └───▲───┘                              │
-             │    │ contain (drain, abort,     │ done / error per step            ▼
-             │    │  reset, counters)          │       ┌──────┐ groups ┌─────┐ rows ┌─────┐
-             │    └────────────────────────────┤       │ wdec ├───────►│ mac ├─────►│ act │
-             ▼                                 │       └──────┘        └──▲──┘      └──┬──┘
-        completions                            │       ┌───────┐ operands │     m_t    │
-                                               │       │ opbuf ├──────────┘◄──────┐    ▼
-                                               │       └───────┘           ┌──────┴──────┐
-                                               └───────────────────────────┤ cell, state │
-                                                                           └─────────────┘
+            ┌──────────┐   ┌───────────┐   ┌───────┐  step commands to nine units
+AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├─────────────────────────────┐
+            └┬────▲────┘   └───────────┘   └───▲───┘                             │
+             │    │ contain (drain, abort,     │ done / error per step and unit  ▼
+             │    │  reset, counters)          │       ┌──────┐ units 0, 2 .. ┌──────────────┐
+             │    └────────────────────────────┤       │ wdec ├──────────────►│ engine 0     │
+             ▼                                 │       └──┬───┘               │ mac act cell │
+        completions                            │          └─ units 1, 3 .. ──►├──────────────┤
+                                               │       ┌───────┐ operands     │ engine 1     │
+                                               │       │ opbuf │◄────────────►│ mac act cell │
+                                               │       └───────┘ m_t          └──────┬───────┘
+                                               │       ┌───────┐ records, columns    │
+                                               └───────┤ state │◄────────────────────┘
+                                                       └───────┘
    dma: AXI4 master, splitting, firewall windows, token buckets, quiet period ◄── all memory traffic
 ```
 
 ## Features
 
+- Two row engines on the same layer-step. The cells of a gate matrix and the rows of a
+  projection or FC matrix are dealt to them in turn, each engine reads its own copy of the
+  operand buffer, and the state manager writes their columns back in the dealt order, so
+  every memory format and model stays as it was for one engine. The read-only register
+  `ENGINES` (0x034) gives the engine count.
 - Layer-steps in wavefront order per job, two jobs in flight per tenant, state carried
   across the jobs of a stream group, and stream reset and active masks.
 - Row- and bank-balanced sparse weights in INT8 or INT4, with K from 16 to dense, and a
@@ -81,6 +89,7 @@ on a two-core machine. Synthesis and layout use the OpenROAD flow on ASAP7 in
 | `make synth` | the full-size build through synthesis on ASAP7 |
 | `make pnr`, `make pnr-UNIT` | each unit at the proof size through layout |
 | `make gate` | the synthesized pnr-size netlist in Icarus from unknown initial values |
+| `make gate-rtl` | the same bench on the RTL with the macro models, in Verilator |
 
 Tests that fail today are listed in `dv/known_issues.txt` with their reasons, and are
 reported as known without failing `make test`. `TEST_JOBS` sets how many tests run at
@@ -90,25 +99,39 @@ once and `TEST_CORES` the cores the builds may use.
 
 The table sums up the last runs. Besra-NPU verification gives every measured figure with
 its target and the run that measured it, and Besra-NPU implementation the synthesis and
-layout figures.
+layout figures. A row marked "release 1.0" was measured on the RTL of release 1.0, with
+one row engine, and has not been measured again since the second engine was added. The
+rates of steps back to back are per step, with two jobs at a time, at full size, and at
+256 cycles of latency without back-pressure unless the row says otherwise. The cycle
+figures come from `make test` on the current two-engine RTL.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| CI time on two cores | 46 minutes | about half an hour aimed at, at most 90 minutes | `.ci/run` |
-| `make test` suite | 58 of 58 passed | self-checking tests of the stated targets | `make coverage` |
-| coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
-| proofs at the proof size | row count, tenant windows, wavefront order, and the wait bound of a tenant without debt, all proved | proved at small sizes | `make formal` |
-| mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived | every survivor killed or proved equivalent, at most two waived | `make ci` |
-| accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, 99.9999% at full size, none beyond 8 | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
-| reference layer-step | 77,568 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model | the synthesized netlist passes a test and leaves reset with every control output known | `make gate` |
-| full-size synthesis at 400 MHz | 2,447,463 cells and 112 RAM macros, setup met at WC before placement with +743.0 ps | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
-| layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) | every unit routed with every check met | `make pnr-UNIT` for each unit |
+| reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 60,056 cycles, bit-exact | at most 64,000 cycles | `make test-ref_step_latency` |
+| the same against the requirement | 60,136 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
+| reference steps back to back at INT8 | 41,545 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8` |
+| reference steps back to back, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make test-rate_ref_int4` |
+| dense INT4 LSTM, rows of 1,024 columns | 65,672 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make test-rate_lstm_dense` |
+| GRU, rows of four groups | 5,410 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make test-rate_gru` |
+| FC, rows of one group | 2,049 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make test-rate_fc` |
+| reference steps back to back, 30% back-pressure | 58,788 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make test-bandwidth` |
+| `make test` suite, 72 tests | 72 passed, none failed, `accuracy` included | self-checking tests of the stated targets | `make test` |
+| lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
+| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
+| CI time on two cores | 46 minutes (release 1.0) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit (release 1.0, and the cover groups now have 137 bins) | 90% of lines and branches, and the cover points | `make coverage` |
+| mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived (release 1.0) [to be filled: the rows of the second row engine] | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
+| gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
+| full-size synthesis at 400 MHz | 2,447,463 cells and 112 RAM macros, setup met at WC before placement with +743.0 ps (release 1.0) [To be filled: make synth on the two-engine RTL] | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
+| layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) (release 1.0, and the RTL of nine units has changed since). On the two-engine RTL the weight decoder has been taken through the synthesis and floorplan of `make pnr-wdec` at the proof size, not routed, with 49,711 cells and setup +779.3 ps at the floorplan | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
 ## Known issues
 
 Every known issue is listed in `dv/known_issues.txt`, one line and one reason each:
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
-departures from the requirements. This is release 1.0, which the `CONFIG` register and
-`sw/include/bnp_regs.h` carry. It has no known data corruption or hang, and its misses and
-departures from the requirements are those of the list.
+departures from the requirements. The `CONFIG` register and `sw/include/bnp_regs.h` still
+give release 1.0, with minor release 0, and the release that carries the second row
+engine has not been named. Full-size synthesis, layout, the gate-level run of the
+netlist, coverage, mutation testing, the full-size tests of `make test-full`, the random
+regression and the CI time have not been measured on the two-engine RTL.
