@@ -253,9 +253,10 @@ module tb_opbuf;
           end
           // A load behind a live running step keeps that step's limit. The check skips
           // the cycles around a done or kill, where the bench and the buffer may disagree
-          // on the running step.
+          // on the running step, including the cycle of the report itself, because the
+          // scheduler model may or may not have taken it yet within this edge.
           behind = (sched_queue.size() != 0) && (id != sched_queue[0]) &&
-              (cycle > last_sched_event + 3);
+              !step.done_valid && !step.kill_valid && (cycle > last_sched_event + 3);
           if (behind && !step_dead(sched_queue[0])) begin
             int limit;
             limit = prefetch_limit(sched_queue[0]);
