@@ -39,9 +39,8 @@ against the last runs.
      - measured by
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
-     - WNS +743.0 ps, TNS 0, worst path 1,734 ps from the scheduler's step tag to its
-       completion record, on the one-engine RTL. [To be filled: make synth on the
-       two-engine RTL]
+     - WNS +770.5 ps, TNS 0, worst path from the scheduler's step command to its
+       completion record, on the two-engine RTL
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
@@ -75,10 +74,11 @@ flow's checks. Resets are left out of that timing, because they are not buffered
 placement. No wire load is applied before placement, so the slack is optimistic by the
 wires.
 
-The last run, on the one-engine RTL, took 36 minutes, of which Yosys took 32 on mostly one
-core, with a peak of 8.1 GB in the timing step. The flow found no latch, loop, unmapped
-cell or net with two drivers, and no memory was left to flops. Every path met setup,
-and its timing is given in Status.
+The last run, on the two-engine RTL, took 74 minutes on a machine shared with other
+jobs, most of it in Yosys on mostly one core, with a peak of 13.5 GB in the step that
+links and times the netlist. The flow found no latch, loop, unmapped cell or net with
+two drivers, and no memory was left to flops. Every path met setup, and its timing is
+given in Status. The units of a row engine are summed over both engines.
 
 .. list-table:: Full-size synthesis, ``make synth``
    :header-rows: 1
@@ -87,43 +87,45 @@ and its timing is given in Status.
      - cells
      - area (um2)
    * - host_if
-     - 63,065
-     - 9,094
+     - 62,630
+     - 8,986
    * - job_fetch
-     - 63,009
-     - 19,609
+     - 64,070
+     - 19,899
    * - sched
-     - 172,305
-     - 21,800
+     - 174,753
+     - 22,020
    * - dma
-     - 150,226
-     - 36,535
+     - 150,584
+     - 36,566
    * - wdec
-     - 31,555
-     - 12,926
+     - 73,237
+     - 27,440
    * - opbuf
-     - 75,705
-     - 106,169
-   * - mac
-     - 995,931
-     - 114,180
-   * - act
-     - 465,650
-     - 53,234
-   * - cell
-     - 332,577
-     - 39,497
+     - 126,892
+     - 211,165
+   * - mac (two engines)
+     - 2,018,680
+     - 233,960
+   * - act (two engines)
+     - 931,233
+     - 106,459
+   * - cell (two engines)
+     - 661,939
+     - 78,798
    * - state
-     - 33,662
-     - 16,796
+     - 59,196
+     - 23,063
    * - contain
      - 63,701
      - 9,170
    * - whole block
-     - 2,447,463
-     - 439,025
+     - 4,387,011
+     - 777,574
 
-The area includes 112 RAM macros, 84 of 64 x 256, 24 of 128 x 64 and 4 of 256 x 256.
+The area includes 180 RAM macros: 152 of 64 x 256, 8 of 256 x 256 and 20 register
+files of 64 x 64 (the weight decoder's group queues, five tiles a bank). Release 1.0 had 2,447,463 cells and 112
+macros.
 
 RAM macros
 ==========

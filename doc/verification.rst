@@ -1126,15 +1126,24 @@ yet.
 Mutation testing
 ================
 
-``dv/mutants/table.tsv`` holds 67 deliberate test bugs. Each row is a one-line fault in
+``dv/mutants/table.tsv`` holds 87 deliberate test bugs. Each row is a one-line fault in
 the RTL, given as its file, line, old text, new text and the test that must catch it,
-with its unit and its class (34 control, 33 datapath). No row is ever applied to the RTL
+with its unit and its class (44 control, 43 datapath). No row is ever applied to the RTL
 itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has slang
 elaborate the copy at both sizes, and runs the row's test there. For a top-level test
 the copy's bench holds only that test's body, which builds several times faster. A
 failed check or assertion of the test, or its cycle watchdog, kills a mutant. A build
-error or a wall-clock time-out does not. [To be filled: the rows drawn over the lines
-changed for the second row engine, with their count, classes and results.]
+error or a wall-clock time-out does not. A third set of 20 rows (m81 to m100, drawn by ``draw --engines``) covers the lines
+changed for the second row engine, each row naming the unit test of its unit or the
+pnr-size top-level test of the change. Three of them (m86, m87 and m92) did not build
+and left for m101 to m103. Of the 20 rows now in that set, 16 are killed, m84, m88 and
+m93 are proved equivalent by eqy at both sizes (a wider select cut back to the declared
+width, or a loop's extra iteration writing outside its vector), and m101 survives
+``job_fetch_pnr``. Its fault loads the first half of a layer descriptor in cycles without
+a valid beat, which changes the descriptor only while ``launch_valid`` is low. It is
+neither killed nor proved, and is listed as a known issue. The table now holds 87 rows
+(44 control, 43 datapath), with m18 and m34 left because their lines are gone and
+replaced by m79 and m80.
 
 Each test first runs once on an unmutated copy, and a row whose test fails there is
 skipped. The run fails on a survivor that is neither proved nor waived, on a row that

@@ -123,7 +123,7 @@ figures come from `make test` on the current two-engine RTL.
 | mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived (release 1.0) [to be filled: the rows of the second row engine] | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
-| full-size synthesis at 400 MHz | 2,447,463 cells and 112 RAM macros, setup met at WC before placement with +743.0 ps (release 1.0) [To be filled: make synth on the two-engine RTL] | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
+| full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
 | layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) (release 1.0, and the RTL of nine units has changed since). On the two-engine RTL the weight decoder has been taken through the synthesis and floorplan of `make pnr-wdec` at the proof size, not routed, with 49,711 cells and setup +779.3 ps at the floorplan | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
 ## Known issues
