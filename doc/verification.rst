@@ -1791,12 +1791,12 @@ Tests, proofs and CI
        scheduler wait is bounded, no step starts before its wavefront predecessors,
        proved at small sizes (Requirements, Verification)
      - ``make formal``
-   * - mutation testing, the whole table of 67 one-line faults
-     - 67 of 67 passed within the timed ``make ci`` below, on the one-engine RTL. 61 are
-       killed, 5 proved equivalent and 1 waived as equivalent (m68). m08, m60 and m72
-       are proved by eqy, m33 by abc ``dprove`` and m42 by identical netlists (see
-       Equivalent survivors). [To be filled: the table with the rows of the second row
-       engine, run on the two-engine RTL.]
+   * - mutation testing, the whole table of 87 one-line faults
+     - 86 of 87 passed in ``make mutants`` with the proofs at the pnr size, on the
+       two-engine RTL (839 s with three copies at a time). 77 are killed, 8 proved
+       equivalent and 1 waived as equivalent (m68). m08, m60, m72, m84, m88 and m93 are
+       proved by eqy, m33 by abc ``dprove`` and m42 by identical netlists (see
+       Equivalent survivors). m101 survives and is listed as a known issue.
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
      - ``make ci`` (``make mutants`` with the proofs at the pnr size)

@@ -120,7 +120,7 @@ figures come from `make test` on the current two-engine RTL.
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
 | CI time on two cores | 46 minutes (release 1.0) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit (release 1.0, and the cover groups now have 137 bins) | 90% of lines and branches, and the cover points | `make coverage` |
-| mutation testing, 67 faults | 61 killed, 5 proved equivalent, 1 waived (release 1.0) [to be filled: the rows of the second row engine] | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101) | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
@@ -132,6 +132,6 @@ Every known issue is listed in `dv/known_issues.txt`, one line and one reason ea
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
 departures from the requirements. The `CONFIG` register and `sw/include/bnp_regs.h` still
 give release 1.0, with minor release 0, and the release that carries the second row
-engine has not been named. Full-size synthesis, layout, the gate-level run of the
-netlist, coverage, mutation testing, the full-size tests of `make test-full`, the random
-regression and the CI time have not been measured on the two-engine RTL.
+engine has not been named. Layout, the gate-level run of the netlist, coverage, the
+full-size tests of `make test-full`, the random regression and the CI time have not been
+measured on the two-engine RTL.
