@@ -1817,7 +1817,10 @@ Tests, proofs and CI
        an empty compiler cache, on two cores while a layout run used the others. Lint
        and elaboration took under a minute. The coverage run took 1,501 s with the
        proofs beside it (14 proved, 6 covers reached), and the mutation table 1,199 s.
-       This was the one-engine RTL, and ``make ci`` has not been timed since.
+       This was the one-engine RTL. On the two-engine RTL a run on two cores of a
+       machine busy with other jobs reached the mutation table after about 53 minutes
+       (the top-level coverage builds took 1,124 s and 648 s) and was not timed to its
+       end, so the whole is estimated at 75 to 85 minutes.
      - about half an hour, with coverage, formal and mutants added to lint, test and
        elab (Requirements, Verification and sign-off), and at most 90 minutes on the
        two-core CI machine
