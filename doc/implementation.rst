@@ -212,16 +212,24 @@ clock outside the block, and the maximum delays give them 30% of the cycle.
    * - clock period
      - 2,500 ps
    * - input delay, maximum and minimum (resets included)
-     - 750 ps, 100 ps
+     - 750 ps, 30 ps
    * - output delay, maximum and minimum
-     - 750 ps, -50 ps
+     - 750 ps, -45 ps
    * - input driver
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 4 fF
 
-The minimum input delay is the earliest fast-corner launch, and the minimum output
-delay is the receiving flop's hold time.
+The minimum delays follow the fastest flop of the fast-corner library
+(``DFFHQNx1_ASAP7_75t_R``, whose CLK to QN delay is 32.2 ps at its lightest load and
+slew). An input, whether it comes from the AXI fabric, the reset synchronizer or a
+neighbouring unit, is launched no earlier than 30 ps and then passes the input driver,
+which adds at least 12.8 ps at BC, so it changes no earlier than about 43 ps. Every
+output must hold its value until 45 ps after the clock. That covers what the receiving
+unit's inputs are credited with, so no hold is counted twice where two units meet, and
+it covers the largest hold time of the library's flops at BC (34.6 ps) where the AXI
+fabric takes an output. A RAM macro's data pin holds 50 ps, which the unit that owns the
+RAM repairs against its own input credit.
 
 Every delay is taken against the clock as it arrives at the unit's own flops, not
 against the ideal clock. The SDC picks the clock pin of one of the unit's flops (the

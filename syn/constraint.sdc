@@ -6,13 +6,17 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # External budgets
-# The AXI fabric and the reset synchronizer sit on clk outside the block. Max delays
-# give them 30% of the cycle. Min delays are the earliest fast-corner launch on inputs
-# and the receiving flop's hold time on outputs.
+# The AXI fabric and the reset synchronizer sit on clk outside the block, and max
+# delays give them 30% of the cycle. Min delays follow the fast corner's fastest flop
+# (DFFHQNx1, CLK to QN 32.2 ps). Every input is launched no earlier than that and then
+# passes the input driver (BUFx2, 12.8 ps at least), so it changes no earlier than
+# about 43 ps. Every output is held until 45 ps, which covers that and the largest
+# flop hold time of the library (34.6 ps), so the hold that a unit's outputs are held
+# to is never less than what its neighbour's inputs are credited with.
 set input_max [expr {0.3 * $clk_period}]
-set input_min 100
+set input_min 30
 set output_max [expr {0.3 * $clk_period}]
-set output_min -50
+set output_min -45
 
 # Port reference
 # Port delays are taken from the clock at a flop of the unit's own tree, because the
