@@ -498,7 +498,10 @@ without a gap. A beat reaches ``WDATA`` four cycles after its read is decided.
 The weight stream has first call on the read port while its buffer has room. At a
 round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
 few in the DMA), one beat per cycle for both engines needs 18 bursts in flight, and
-the decoder keeps up to 24, which its 512-beat buffer holds.
+the decoder keeps up to 24, which its 512-beat buffer holds. The DMA's weight port
+takes as many bursts as the master has reads (32), so the decoder's limit governs.
+A buffer that does not start on a 4 KB boundary splits every 64-beat request that
+crosses a page into five bursts, and 24 bursts then still carry over 300 beats.
 
 The DMA counts reads and writes outstanding per tenant and per job slot. A job's
 completion waits until its slot's count is zero, so an error completion never

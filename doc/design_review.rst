@@ -118,8 +118,8 @@ unit test named here runs at the pnr size under ``make test`` and at full size u
        load gives 0.175, so the reference step takes about 85,700 cycles.
      - high
      - The weight stream has first call on the read port while its buffer has room,
-       with up to 16 bursts in flight (24 with the second row engine).
-     - ``dma`` unit test (weight priority, 16 weight reads in flight); top-level ``ref_step``
+       with up to 24 bursts in flight, which the DMA's weight port carries in full.
+     - ``dma`` unit test (weight priority, 32 weight reads in flight); top-level ``ref_step``
        and ``bandwidth``
    * - DR-12
      - Plain deficit round robin with one step per pick gives the round A B C D A B

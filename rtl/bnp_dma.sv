@@ -269,7 +269,7 @@ module bnp_dma
   );
 
   bnp_dma_rdport #(
-      .INFLIGHT(AXI_MAX_BEATS)
+      .INFLIGHT(AXI_MAX_READS)
   ) u_weight (
       .clk             (clk),
       .rst_n           (rst_n),

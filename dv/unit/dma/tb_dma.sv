@@ -1000,7 +1000,6 @@ module tb_dma;
           reads_out++;
           if (b.id == CL_WEIGHT) weight_out++;
           if (reads_out > AXI_MAX_READS) fail("more than 32 reads outstanding");
-          if (weight_out > AXI_MAX_BEATS) fail("more than 16 weight reads outstanding");
           if (reads_out > max_reads) max_reads = reads_out;
           if (weight_out > max_weight) max_weight = weight_out;
         end
@@ -1660,7 +1659,7 @@ module tb_dma;
     wait_drained("saturation", 400000);
     check_phase("saturation");
     if (max_reads != AXI_MAX_READS) fail($sformatf("reads outstanding peaked at %0d", max_reads));
-    if (max_weight != AXI_MAX_BEATS) fail($sformatf("weight reads peaked at %0d", max_weight));
+    if (max_weight != AXI_MAX_READS) fail($sformatf("weight reads peaked at %0d", max_weight));
     if (max_writes != AXI_MAX_WRITES)
       fail($sformatf("writes outstanding peaked at %0d", max_writes));
     lat_min = 1;
@@ -1849,7 +1848,7 @@ module tb_dma;
     end
 
     // Full read port at long latency, four read clients backlogged with 16-beat reads
-    // and no backpressure. The weight stream alone is held to 16 bursts by its buffer.
+    // and no backpressure.
     // 32 bursts of 16 beats are 512 beats, twice a 256-cycle round trip, so R must carry
     // a beat in at least 99% of the cycles. This runs last to keep the random sequence
     // of the phases above.
