@@ -212,7 +212,7 @@ clock outside the block, and the maximum delays give them 30% of the cycle.
    * - clock period
      - 2,500 ps
    * - input delay, maximum and minimum (resets included)
-     - 750 ps, 30 ps
+     - 750 ps, 45 ps
    * - output delay, maximum and minimum
      - 750 ps, -45 ps
    * - input driver
@@ -220,16 +220,17 @@ clock outside the block, and the maximum delays give them 30% of the cycle.
    * - output load
      - 4 fF
 
-The minimum delays follow the fastest flop of the fast-corner library
-(``DFFHQNx1_ASAP7_75t_R``, whose CLK to QN delay is 32.2 ps at its lightest load and
-slew). An input, whether it comes from the AXI fabric, the reset synchronizer or a
-neighbouring unit, is launched no earlier than 30 ps and then passes the input driver,
-which adds at least 12.8 ps at BC, so it changes no earlier than about 43 ps. Every
-output must hold its value until 45 ps after the clock. That covers what the receiving
-unit's inputs are credited with, so no hold is counted twice where two units meet, and
-it covers the largest hold time of the library's flops at BC (34.6 ps) where the AXI
-fabric takes an output. A RAM macro's data pin holds 50 ps, which the unit that owns the
-RAM repairs against its own input credit.
+The minimum delays come from the fastest arcs of the fast-corner library at their
+lightest load and slew. The CLK to QN delay of ``DFFHQNx1_ASAP7_75t_R`` is 32.2 ps and
+the delay of the input driver ``BUFx2_ASAP7_75t_R`` is 12.8 ps, so an input from the
+AXI fabric or the reset synchronizer changes no earlier than 45 ps after the clock.
+STA adds only the load-dependent part of the driver's delay (under 1 ps on a unit's
+ports), so the whole 45 ps goes into the minimum input delay. Every output must hold
+its value until 45 ps after the clock, and a unit's input from a neighbouring unit is
+credited with exactly that, so no hold is counted twice where two units meet. The
+45 ps also covers the largest hold time of the library's flops at BC (34.6 ps) where
+the AXI fabric takes an output. A RAM macro's data pin holds 50 ps, which the unit
+that owns the RAM repairs against its input credit.
 
 Every delay is taken against the clock as it arrives at the unit's own flops, not
 against the ideal clock. The SDC picks the clock pin of one of the unit's flops (the

@@ -7,14 +7,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # External budgets
 # The AXI fabric and the reset synchronizer sit on clk outside the block, and max
-# delays give them 30% of the cycle. Min delays follow the fast corner's fastest flop
-# (DFFHQNx1, CLK to QN 32.2 ps). Every input is launched no earlier than that and then
-# passes the input driver (BUFx2, 12.8 ps at least), so it changes no earlier than
-# about 43 ps. Every output is held until 45 ps, which covers that and the largest
-# flop hold time of the library (34.6 ps), so the hold that a unit's outputs are held
-# to is never less than what its neighbour's inputs are credited with.
+# delays give them 30% of the cycle. Min delays come from the fast corner's fastest
+# arcs at their lightest load and slew: a flop's CLK to Q (DFFHQNx1, 32.2 ps) and the
+# input driver (BUFx2, 12.8 ps), which STA credits only for its load. So an input
+# changes no earlier than 45 ps, and every output is held until 45 ps. Where two
+# units meet, the hold that one's output is held to is then exactly what the other's
+# input is credited with. 45 ps also covers the largest hold time of the library's
+# flops (34.6 ps) where the AXI fabric takes an output.
 set input_max [expr {0.3 * $clk_period}]
-set input_min 30
+set input_min 45
 set output_max [expr {0.3 * $clk_period}]
 set output_min -45
 
