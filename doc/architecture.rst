@@ -508,10 +508,11 @@ completion waits until its slot's count is zero, so an error completion never
 overtakes the failed job's writes and never waits on another job of the tenant.
 
 The AXI request and write-data stage has its own reset, ``axi_rst_n``. After a
-block reset alone it finishes every write burst whose address was accepted with
-``WSTRB`` zero, so the interconnect is never left owed beats. The quiet period that
-follows drops late R and B responses. A reset that also asserts ``axi_rst_n`` has
-cleared the memory side as well, so no quiet period follows it.
+block reset alone it finishes every write burst whose address was accepted, with
+``WSTRB`` zero on the beats not yet presented, so the interconnect is never left
+owed beats. The quiet period that follows drops late R and B responses. A reset
+that also asserts ``axi_rst_n`` has cleared the memory side as well, so no quiet
+period follows it.
 
 When ``axi_rst_n`` is asserted alone, the memory system drops every burst we sent,
 so none of them will be answered. Each client port then answers what it holds
@@ -582,7 +583,8 @@ Budgets
    * - reads per reference step at INT8
      - weights 36,864 beats, biases 576, x and h 1,024, cell records 2,048: 40,512
        beats, so at INT8 the read port, not the array, bounds the step
-   * - reference steps back to back, 256-cycle latency, no R back-pressure
+   * - reference steps within two jobs of many frames running side by side,
+       256-cycle latency, no R back-pressure
      - at most 44,000 cycles per step at INT8 (the read port bounds it at 40,512), at
        most 39,000 with INT4 gate and projection matrices (the arrays bound it at
        36,864)

@@ -464,9 +464,10 @@ A value from ``cons`` up to such a read's ``prod`` is always accepted.
 
 A completion record is written, its B response is awaited, and only then does
 ``CRING_PROD`` move and ``INT_STATUS.CPL`` set. If the record's write gets an error
-response or is denied by the firewall, ``CRING_PROD`` still moves and ``CPL_WRITE``
-sets. Every record with a status other than 0, aborted jobs included, sets
-``JOB_ERROR`` and ``INT_STATUS.ERR`` and counts in ``ERRORS``.
+response or is denied by the firewall, ``CRING_PROD`` still moves,
+``INT_STATUS.CPL`` sets as for any record, and ``CPL_WRITE`` sets. Every record
+with a status other than 0, aborted jobs included, sets ``JOB_ERROR`` and
+``INT_STATUS.ERR`` and counts in ``ERRORS``.
 
 Bits of a register outside its fields are ignored on writes and read as zero, so an
 index written with bits above 15 is taken modulo 2^16 before it is checked.
@@ -646,7 +647,8 @@ group. Entry j of every group lies in column bank j, that is, at column
 ``offset * LANES + j``. A row of K nonzeros has ``K / LANES`` groups, of which the
 first ``k_x / LANES`` belong to the input part. Groups are packed continuously
 across beats, row after row, and a matrix starts on a beat. Bits of a beat past the
-matrix's last group are ignored.
+matrix's last group are ignored, except the INT4 spare bits, which are reserved in
+every beat.
 
 INT8 matrices pack ``512 / (16 * LANES)`` groups per beat (2 at full size). Group g
 of a beat occupies bits ``[16 * LANES * g +: 16 * LANES]`` and entry j of the group
@@ -658,9 +660,9 @@ INT4 matrices pack ``480 / (10 * LANES)`` groups per beat (3 at full size). Grou
 occupies bits ``[10 * LANES * g +: 10 * LANES]`` and entry j bits
 ``[10 * j +: 10]`` of that, with the value in bits 3:0 (two's complement,
 sign-extended to INT8) and the offset in bits 9:4. The end-of-row flag of group g
-is bit ``480 + g`` of the beat. The spare bits from ``480 + groups per beat`` up
-are reserved in every beat. In the last beat of a matrix the flags of the unused
-group slots are ignored like the slots themselves.
+is bit ``480 + g`` of the beat, and the bits from ``480 + groups per beat`` up are
+the spare bits. In the last beat of a matrix the flags of the unused group slots are
+ignored like the slots themselves.
 
 The end-of-row flag is set in the last group of each row and clear in every other
 group. Reserved bits must be zero.
@@ -815,6 +817,9 @@ with ``WSTRB``. For t = 0, streams in ``reset_mask`` read h_t-1 and c_t-1 as zer
 State written by one job is read by the next job of the same stream group, so state
 carries across doorbells.
 
+The engine reads only the beats that the job's descriptors, matrices, bias arrays
+and regions occupy, so a window may end on the last beat of any of them.
+
 Arithmetic
 ==========
 
@@ -957,12 +962,13 @@ compared by their difference modulo 2^48.
 * The two adjustments above are made in every cycle to each tenant that is not
   dispatched in that cycle, against V as it was before the cycle's dispatch.
 
-Tenants with work therefore share array cycles in proportion to ``1 / rweight``
-over any window longer than a few steps, a rate-limited tenant changes nothing for
-the others, and a tenant that gains work after idling, with F_t at or behind V, is
-dispatched after at most one step of each other tenant with work. The steps are counted from the cycle in
-which it becomes a candidate. Steps already dispatched by then are not counted,
-and there are at most two (the one running and the one queued behind it).
+Tenants that stay candidates therefore share array cycles in proportion to
+``1 / rweight`` over any window longer than a few steps, a rate-limited tenant
+changes nothing for the others, and a tenant that gains work after idling, with F_t
+at or behind V, is dispatched after at most one step of each other tenant with work.
+The steps are counted from the cycle in which it becomes a candidate. Steps already
+dispatched by then are not counted, and there are at most two (the one running and
+the one queued behind it).
 
 The wait-bound monitor checks this bound. A tenant waits from the first cycle in
 which it is a candidate with F_t at or behind V until its own dispatch. A tenant
@@ -1114,6 +1120,10 @@ Drain, abort and reset of a tenant
   and it clears only after the tenant has been cleared at least once after the
   write took effect. A zero bit in a ``RESET`` write does nothing.
 
+A fetch that has started when ``DRAIN[t]``, ``ABORT[t]`` or ``TENANT_ENABLE[t]``
+changes completes and takes its job, which then runs as any fetched job (under
+``ABORT[t]`` it ends with status 5).
+
 Other tenants are not affected by any of these: their outputs are the same as in a
 run without the tenant, and their scheduling follows the rules above.
 
@@ -1137,9 +1147,10 @@ asserted in mid-traffic, the master behaves as follows:
 * ``RREADY`` and ``BREADY`` are low, so no response is taken.
 * No new ``ARVALID`` or ``AWVALID`` is raised. An address that was being presented
   stays valid, with its fields unchanged, until it is accepted.
-* Every write burst whose address has been accepted is finished. Its remaining beats
-  are sent with ``WDATA`` and ``WSTRB`` zero and ``WLAST`` on the burst's last beat,
-  so the memory never sees a short burst.
+* Every write burst whose address has been accepted is finished, so the memory
+  never sees a short burst. A beat already presented keeps its data until it is
+  taken, and the beats after it are sent with ``WDATA`` and ``WSTRB`` zero and
+  ``WLAST`` on the burst's last beat.
 
 After ``rst_n`` alone is released and the bus stage has no beat left to send, the
 master issues nothing for a quiet period of 4,096 cycles, longer than the memory's
@@ -1174,9 +1185,11 @@ such request:
 
 * a read gets all its remaining beats in order, as error beats with zero data;
 * a write has all its data beats taken and dropped, and gets its response with a
-  bus error;
-* the bursts answered this way are not counted in ``READ_BYTES``, ``WRITE_BYTES``
-  or ``DENIALS``.
+  bus error.
+
+A burst counts in ``READ_BYTES`` or ``WRITE_BYTES`` when it is first presented on AR
+or AW, so one presented before the reset stays counted. A request answered inside
+the block without being presented is not counted there or in ``DENIALS``.
 
 Each read client gets at most one error beat per cycle, and a write burst is retired
 per cycle once its data is in. Every read request of the reset is answered
@@ -1193,12 +1206,13 @@ another cause. A descriptor read in flight ends its job with
 status 3 and field 0, as in `Validation`_. The tenant sees the record on its completion ring,
 ``JOB_ERROR`` and ``INT_STATUS.ERR`` set, ``ERRORS`` counts one, and ``irq`` rises
 if ``ERR`` is enabled. The records are written after release. A completion record
-whose own write was in flight is lost with the memory contents, but ``CRING_PROD``
-still moves and ``CPL_WRITE`` sets. Jobs without a read or write in flight at the
-first edge are not failed by the reset and go on, with their later requests held
-until release.
+whose own write was in flight is lost with the memory contents, and its bus error is
+handled as for any failed record write (see `Rings and doorbell`_). Jobs without a
+read or write in flight at the first edge are not failed by the reset and go on,
+with their later requests held until release.
 
-There is no quiet period after ``axi_rst_n``, because the memory system has dropped
+There is no quiet period after ``axi_rst_n``, and a memory-side reset during the
+quiet period of a block reset ends it, because the memory system has dropped
 everything. ``RREADY`` and ``BREADY`` are high at the release edge, and ``ARVALID``
 and ``AWVALID`` may be high from the first cycle after release. If a read burst, or a
 write burst with its data in, waited during the reset, the first of each is
@@ -1217,7 +1231,7 @@ The cases below sum up which port may complete a transfer.
    * - ``rst_n`` alone
      - nothing
      - only an address presented before the reset
-     - only owed beats, zero strobes
+     - a beat presented before the reset, then owed beats with zero strobes
      - nothing
    * - ``axi_rst_n`` alone
      - normal
@@ -1244,8 +1258,8 @@ Limits
        latency, 30% backpressure
      - at most 64,000 cycles, within the 80,000 of the requirements (Requirements,
        Use cases)
-   * - the same layer-step at INT8, steps of two or more jobs back to back,
-       256-cycle latency, no backpressure on R
+   * - the same layer-step at INT8 within two jobs of many frames running side by
+       side, 256-cycle latency, no backpressure on R
      - at most 44,000 cycles per step
    * - the same with INT4 gate and projection matrices
      - at most 39,000 cycles per step
@@ -1262,6 +1276,10 @@ Limits
      - 99.9% of outputs within 3 output LSBs, none beyond 8
    * - activation functions
      - within 2^-10 over the whole input range
+
+Memory latency is counted from the AR handshake to the first R beat of the burst,
+and from the last W beat to the B response. The rates hold for any placement that
+the memory formats allow.
 
 A step's read beats are those its memory formats give: the weight and bias beats of
 each matrix, one beat per column of x_t and h_t-1, and two beats per cell record.
