@@ -87,12 +87,13 @@ synth:
 
 # Layout of each unit at the proof size through routing, one after another, each with
 # the figures of syn/report at both corners. PNR_UNITS picks the units, and make
-# pnr-<unit> runs one. The activation and DMA units place the abstracts of their
-# blocks (act_lane, dma_wfeed and dma_wrport), so each block is laid out before them
-# and writes its abstract after its last stage.
-PNR_UNITS ?= opbuf state contain mac host_if sched job_fetch cell wdec \
-  act_lane act dma_wfeed dma_wrport dma
-PNR_BLOCKS := act_lane dma_wfeed dma_wrport
+# pnr-<unit> runs one. The weight decoder, activation and DMA units place the
+# abstracts of their blocks (wdec_unpack, wdec_queue, act_lane, dma_wfeed and
+# dma_wrport), so each block is laid out before them and writes its abstract after
+# its last stage.
+PNR_UNITS ?= opbuf state contain mac host_if sched job_fetch cell \
+  wdec_unpack wdec_queue wdec act_lane act dma_wfeed dma_wrport dma
+PNR_BLOCKS := act_lane dma_wfeed dma_wrport wdec_unpack wdec_queue
 ALL_PNR_UNITS := host_if job_fetch sched dma contain wdec opbuf mac act cell state $(PNR_BLOCKS)
 PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$* \
   BNP_UNIT=$* BNP_BLOCK_HOME=$(PNR_WORK)

@@ -24,9 +24,10 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 # An array below the smallest macro depth stays in flops at the proof size, up to
 # 8,192 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
-# The scheduler and the DMA unit have over 6,000 pins, more than a die sized by
-# utilization has places for at the default spacing of two tracks.
-ifneq ($(filter $(BNP_UNIT),sched dma),)
+# The scheduler and the DMA unit have over 6,000 pins, and the decoder's unpack block
+# 3,140 on a small die, more than a die sized by utilization has places for at the
+# default spacing of two tracks.
+ifneq ($(filter $(BNP_UNIT),sched dma wdec_unpack),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 endif
@@ -55,12 +56,14 @@ export ADDITIONAL_LIBS = $(foreach macro,$(BNP_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # Blocks
-# The activation and DMA units are too large for one run, so their largest modules
-# are laid out as units of their own and placed in them as macros. BNP_BLOCK_HOME
-# holds the run of each block in a folder named after it, as make pnr-<block> leaves it.
-BNP_SUB_BLOCKS = act_lane dma_wfeed dma_wrport
+# The activation, DMA and weight decoder units are too large for one run, so their
+# largest modules are laid out as units of their own and placed in them as macros.
+# BNP_BLOCK_HOME holds the run of each block in a folder named after it, as
+# make pnr-<block> leaves it.
+BNP_SUB_BLOCKS = act_lane dma_wfeed dma_wrport wdec_unpack wdec_queue
 BNP_BLOCKS_act = act_lane
 BNP_BLOCKS_dma = dma_wfeed dma_wrport
+BNP_BLOCKS_wdec = wdec_unpack wdec_queue
 BNP_BLOCKS = $(BNP_BLOCKS_$(BNP_UNIT))
 BNP_BLOCK_HOME ?=
 bnp_block_results = $(BNP_BLOCK_HOME)/$(1)/results/asap7/bnp_$(1)/base
