@@ -377,7 +377,7 @@ in ``make test-full``.
 Top-level tests
 ===============
 
-``ref_step``, ``ref_step_latency``, ``bandwidth``, the five ``rate_`` tests,
+``ref_step``, ``ref_step_latency``, ``bandwidth``, the six ``rate_`` tests,
 ``multi_layer``, ``gru``, ``int4``, ``two_tenants`` and ``addr_carry_full`` run at full
 size in ``make test``. ``accuracy_full``, ``formats_full`` and ``largest_matrix`` run at
 full size in ``make test-full``, and ``make formats-full`` and ``make largest-matrix``
@@ -394,10 +394,11 @@ run the last two alone. The others run at the pnr size.
        with 30% random back-pressure. ``ref_step`` checks the requirement of 80,000
        cycles from doorbell to interrupt and the step's traffic, ``ref_step_latency``
        the 64,000 cycles of two engines.
-   * - ``rate_ref_int8``, ``rate_ref_int4``, ``rate_lstm_dense``, ``rate_gru``,
-       ``rate_fc``
+   * - ``rate_ref_int8``, ``rate_ref_int8_offset``, ``rate_ref_int4``,
+       ``rate_lstm_dense``, ``rate_gru``, ``rate_fc``
      - steps back to back at 256-cycle latency without back-pressure: the reference
-       step at INT8 and with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells),
+       step at INT8, the same with every buffer 704 bytes past a 4 KB boundary, the
+       reference step with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells),
        a GRU with rows of four groups (512 inputs, 512 cells, INT8) and an FC layer of
        1,024 one-group rows on 512 inputs. A test runs two jobs of a few frames on
        different stream groups, then two jobs of more frames, each batch timed from its
@@ -1473,8 +1474,15 @@ and Operand-half allocation).
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 41,545
-     - met, bit-exact, 2.6% above the read beats
+     - 40,619
+     - met, bit-exact, 0.3% above the read beats
+   * - ``rate_ref_int8_offset``
+     - the same with every buffer 704 bytes past a 4 KB boundary, 1 and 4
+     - 36,864
+     - 40,512
+     - 44,000 (target)
+     - 40,820
+     - met, bit-exact, 0.8% above the read beats
    * - ``rate_ref_int4``
      - the same with INT4 gate and projection matrices, 1 and 4
      - 36,864
@@ -1494,8 +1502,8 @@ and Operand-half allocation).
      - 3,072
      - 5,312
      - 5,578
-     - 5,410
-     - met, bit-exact, 1.8% above the read beats
+     - 5,567
+     - met, bit-exact, 4.8% above the read beats
    * - ``rate_fc``
      - FC layer of 1,024 one-group rows at INT8 on 512 inputs, 2 and 18
      - 2,048
@@ -1504,14 +1512,17 @@ and Operand-half allocation).
      - 2,049
      - met, bit-exact, 0.05% above the charge
 
-At 41,545 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
-8,000 steps a second) need 332 M of the 400 M cycles, and the 40,512 read beats of a
+At 40,619 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
+8,000 steps a second) need 325 M of the 400 M cycles, and the 40,512 read beats of a
 step come to 20.74 GB/s of the port's 25.6 GB/s. ``rate_ref_int8`` prints both.
 
-The DMA unit's weight read port keeps at most 16 bursts in flight, so the decoder's
-limit of 24 is reached only in its unit bench. At 400 cycles of read latency, outside
-the targets' conditions, ``rate_ref_int8`` takes 60,975 cycles a step with 256 weight
-beats outstanding. This is listed in ``dv/known_issues.txt``.
+The targets apply wherever the buffers are placed, because the memory formats ask
+only for 64-byte alignment (Besra-NPU interface, Memory formats). The other rate cases
+start the weights, biases and regions on 4 KB boundaries, and ``rate_ref_int8_offset``
+starts every buffer, rings and descriptors included, 704 bytes (11 beats) past one. No
+other offset is run. At 400 cycles of read latency, outside the targets' conditions,
+``rate_ref_int8`` takes 42,840 cycles a step and ``rate_ref_int8_offset`` 43,452,
+both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
 
 .. list-table::
    :header-rows: 1

@@ -19,11 +19,17 @@ RATE_CASES = {
     "rate_fc": (fc(512, 1024, 16), 2, 18),
 }
 
+# A case of RATE_CASES with every buffer, rings and descriptors included, the given number
+# of bytes past a 4 KB boundary in place of on one
+PLACED_CASES = {
+    "rate_ref_int8_offset": ("rate_ref_int8", 704),
+}
 
-def rate_case(name, seed):
+
+def rate_case(name, seed, page_offset=None):
     spec, short_frames, long_frames = RATE_CASES[name]
     case = Case("full", seed)
-    case.tenant(0, jobs_max=4)
+    case.tenant(0, jobs_max=4, page_offset=page_offset)
     model_ptr, layers = case.model(0, [spec], align=4096)
     group = 0
     for batch, frames in enumerate((short_frames, long_frames)):
@@ -36,11 +42,12 @@ def rate_case(name, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("name", choices=sorted(RATE_CASES))
+    parser.add_argument("name", choices=sorted(RATE_CASES) + sorted(PLACED_CASES))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=91)
     args = parser.parse_args()
-    rate_case(args.name, args.seed).save(args.out, args.name)
+    base, page_offset = PLACED_CASES.get(args.name, (args.name, None))
+    rate_case(base, args.seed, page_offset).save(args.out, args.name)
     return 0
 
 

@@ -78,14 +78,19 @@ class Image:
 
 
 class Allocator:
-    def __init__(self, base, rng=None, align=64):
+    def __init__(self, base, rng=None, align=64, page_offset=None):
         self.next = base
         self.rng = rng
         self.align = align
+        self.page_offset = page_offset
 
     def take(self, size, align=None):
         align = align or self.align
-        self.next = (self.next + align - 1) // align * align
+        if self.page_offset is None:
+            self.next = (self.next + align - 1) // align * align
+        else:
+            # Every buffer at the same offset into a 4 KB page, whatever alignment it asks for
+            self.next = (self.next - self.page_offset + 4095) // 4096 * 4096 + self.page_offset
         addr = self.next
         self.next += max(size, 64)
         if self.rng is not None:
@@ -794,9 +799,9 @@ class Case:
         self.tenants = {}
         self.jobs = []
 
-    def tenant(self, tenant, jobs_max=8):
+    def tenant(self, tenant, jobs_max=8, page_offset=None):
         base = 0x10_0000_0000 + tenant * 0x1000_0000
-        alloc = Allocator(base, self.rng)
+        alloc = Allocator(base, self.rng, page_offset=page_offset)
         dring_size = jobs_max + 1
         cring_size = jobs_max + 2
         dring = alloc.take(64 * dring_size, 4096)
