@@ -107,6 +107,12 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.60
 
+# The scheduler's 9,262 pins of two engines need a die about 111 um on a side, even
+# one track apart, which 35% utilization does not give.
+ifeq ($(BNP_UNIT),sched)
+export CORE_UTILIZATION = 27
+endif
+
 # The write port's RAMs go in two columns at the die sides with their pins facing
 # the cells in the middle, because the macro placer left their pin edges in
 # congestion that global routing could not clear.
