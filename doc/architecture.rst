@@ -131,15 +131,16 @@ Data flow of a step
 
 The weight decoder requests the step's matrices (gate or FC matrix, then the
 projection matrix of a projected LSTM) through the weight client, in bursts of at
-most 16 beats, with at most 24 bursts in flight, and only while its 512-beat buffer
-has room for every beat requested. Bias beats come through the bias client, in
-bursts of up to 8 beats, into a 32-beat buffer, which covers 256 rows. Both buffers
-are RAMs, and each is read ahead into a few beat registers in front of the unpacker
-(four weight beats, two bias beats), so the unpacker goes on to the next beat
-without a gap when that beat reached the buffer a few cycles earlier. The bias RAM
-has one port, and an arriving beat always takes it, because DMA beats cannot be held
-back. When every stored bias beat is already read ahead, an arriving beat also goes
-straight into the read ahead, so a run of arriving beats cannot starve it.
+most 16 beats that stay inside one 4 KB page, with at most 24 bursts in flight, and
+only while its 512-beat buffer has room for every beat requested. Bias beats come
+through the bias client, in bursts of up to 8 beats, into a 32-beat buffer, which
+covers 256 rows. Both buffers are RAMs, and each is read ahead into a few beat
+registers in front of the unpacker (four weight beats, two bias beats), so the
+unpacker goes on to the next beat without a gap when that beat reached the buffer a
+few cycles earlier. The bias RAM has one port, and an arriving beat always takes it,
+because DMA beats cannot be held back. When every stored bias beat is already read
+ahead, an arriving beat also goes straight into the read ahead, so a run of arriving
+beats cannot starve it.
 
 The decoder unpacks up to two groups per cycle, cut from a window of the two oldest
 beats, checks every row (end-of-row after exactly K nonzeros, reserved bits zero,
@@ -500,8 +501,10 @@ round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and
 few in the DMA), one beat per cycle for both engines needs 18 bursts in flight, and
 the decoder keeps up to 24, which its 512-beat buffer holds. The DMA's weight port
 takes as many bursts as the master has reads (32), so the decoder's limit governs.
-A buffer that does not start on a 4 KB boundary splits every 64-beat request that
-crosses a page into five bursts, and 24 bursts then still carry over 300 beats.
+The decoder cuts its own requests at 4 KB boundaries, which makes each request one
+burst on the bus and its limit of 24 a limit on bursts. A matrix that does not start
+on a page boundary has one short burst at the end of its first page, and after it
+the bursts are 16 beats again up to the last.
 
 The DMA counts reads and writes outstanding per tenant and per job slot. A job's
 completion waits until its slot's count is zero, so an error completion never

@@ -114,6 +114,8 @@ package bnp_pkg;
   localparam int WGT_MAX_BURSTS = 24;
   localparam int BBUF_BEATS = 32;
   localparam int BIAS_MAX_BEATS = 8;
+  // Bias bursts in flight, taken from the reads the weight stream leaves to the others
+  localparam int BIAS_MAX_BURSTS = AXI_MAX_READS - WGT_MAX_BURSTS;
 
   // Group queue of one engine: half of the largest unit, a dense LSTM cell
   localparam int GROUP_QUEUE_DEPTH = 4 * (MAX_COLS / LANES) / 2;

@@ -277,7 +277,7 @@ module bnp_wdec
   bnp_wdec_req #(
       .MAX_BURST(BIAS_MAX_BEATS),
       .BUF_BEATS(BBUF_BEATS),
-      .MAX_PENDING(BBUF_BEATS),
+      .MAX_PENDING(BIAS_MAX_BURSTS),
       .UNITS_FMT0(BIAS_ROWS_PER_BEAT),
       .UNITS_FMT1(BIAS_ROWS_PER_BEAT),
       .UNIT_W(ROW_W + 1)

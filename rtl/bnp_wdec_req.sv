@@ -1,7 +1,8 @@
 // Request issuer of the weight decoder, used for the weight and the bias stream.
 // It walks the matrices of each queued step in order, sizes bursts with a running
-// unit counter, reserves buffer room at issue and keeps the step of every request
-// in flight so that returning beats can be written or discarded.
+// unit counter and cuts them at 4 KB pages, so every request is one bus burst. It
+// reserves buffer room at issue and keeps the step of every request in flight so that
+// returning beats can be written or discarded.
 module bnp_wdec_req
   import bnp_pkg::*;
 #(
@@ -54,6 +55,7 @@ module bnp_wdec_req
   localparam int FULL_FMT0 = MAX_BURST * UNITS_FMT0;
   localparam int FULL_FMT1 = MAX_BURST * UNITS_FMT1;
   localparam int PAGE_W = AXI_ADDR_W - PAGE_4K_SHIFT;
+  localparam int PAGE_BEAT_W = PAGE_4K_SHIFT - BEAT_SHIFT;
 
   typedef enum logic [1:0] {
     IS_IDLE,
@@ -90,8 +92,11 @@ module bnp_wdec_req
   logic pick;
   logic issue;
   logic pop;
+  logic [PAGE_BEAT_W-1:0] page_left_m1;
   logic [BURST_W-1:0] size_beats;
+  logic size_cut;
   logic size_last;
+  logic [UNIT_W-1:0] burst_units;
   logic room;
 
   // Oldest entry with matrices still to request
@@ -106,18 +111,28 @@ module bnp_wdec_req
     end
   end
 
-  // Burst size from the units left
+  // Beat k is in the burst if the matrix still has it and it lies inside the page. The
+  // page compare sits beside the unit compare rather than after it, to keep the cut off
+  // the end of the size path.
   always_comb begin
+    page_left_m1 = ~addr_offset[PAGE_4K_SHIFT-1:BEAT_SHIFT];
     size_beats = '0;
+    size_cut = 1'b0;
     for (int k = 0; k < MAX_BURST; k++) begin
       if (UNIT_W'(k * (fmt ? UNITS_FMT1 : UNITS_FMT0)) < units_left) begin
-        size_beats = size_beats + 1'b1;
+        if (PAGE_BEAT_W'(k) <= page_left_m1) begin
+          size_beats = size_beats + 1'b1;
+        end else begin
+          size_cut = 1'b1;
+        end
       end
     end
-    size_last = units_left <= UNIT_W'(fmt ? FULL_FMT1 : FULL_FMT0);
+    size_last = (units_left <= UNIT_W'(fmt ? FULL_FMT1 : FULL_FMT0)) && !size_cut;
   end
 
   assign burst_bytes = (PAGE_4K_SHIFT + 1)'(burst) << BEAT_SHIFT;
+  assign burst_units = fmt ? UNIT_W'(burst) * UNIT_W'(UNITS_FMT1) :
+      UNIT_W'(burst) * UNIT_W'(UNITS_FMT0);
   assign room = (32'(used) + 32'(burst) <= BUF_BEATS) && (32'(pend_count) < MAX_PENDING);
   assign issue = (state == IS_ISSUE) && !entry_stop[current] && room && (!req_valid || req_ready);
 
@@ -166,7 +181,7 @@ module bnp_wdec_req
           IS_SIZE: begin
             addr_page <= addr_page + PAGE_W'(addr_carry);
             addr_carry <= 1'b0;
-            burst <= size_last ? size_beats : BURST_W'(MAX_BURST);
+            burst <= size_beats;
             burst_last <= size_last;
             state <= IS_ISSUE;
           end
@@ -174,7 +189,7 @@ module bnp_wdec_req
           IS_ISSUE: begin
             if (issue) begin
               {addr_carry, addr_offset} <= addr_offset + burst_bytes;
-              units_left <= units_left - UNIT_W'(fmt ? FULL_FMT1 : FULL_FMT0);
+              units_left <= units_left - burst_units;
               if (!burst_last) begin
                 state <= IS_SIZE;
               end else if (!matrix && entry_two_matrices[current]) begin

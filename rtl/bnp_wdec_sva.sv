@@ -41,6 +41,8 @@ module bnp_wdec_sva
     input logic [ENGINES-1:0][2:0] queue_out_valid
 );
 
+  localparam int PAGE_BEATS = 1 << (PAGE_4K_SHIFT - BEAT_SHIFT);
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -62,8 +64,19 @@ module bnp_wdec_sva
   assert property (bias_beat_valid |-> bias_pending != '0);
   a_wgt_pending_max :
   assert property (32'(wgt_pending) <= WGT_MAX_BURSTS);
+  a_bias_pending_max :
+  assert property (32'(bias_pending) <= BIAS_MAX_BURSTS);
   a_bias_req_max :
   assert property (bias_req_valid |-> 32'(bias_req.beats_m1) < BIAS_MAX_BEATS);
+
+  // Every request stays inside one 4 KB page, so the DMA never cuts it and the counts
+  // above are bursts on the bus
+  a_wgt_req_page :
+  assert property (wgt_req_valid |-> 32'(wgt_req.addr[PAGE_4K_SHIFT-1:BEAT_SHIFT]) +
+      32'(wgt_req.beats_m1) < PAGE_BEATS);
+  a_bias_req_page :
+  assert property (bias_req_valid |-> 32'(bias_req.addr[PAGE_4K_SHIFT-1:BEAT_SHIFT]) +
+      32'(bias_req.beats_m1) < PAGE_BEATS);
 
   // Buffer room covers every beat requested and not yet read, the beat in the port
   // register included

@@ -119,13 +119,17 @@ module wdec_bench
   int st_fault_engine[MAX_STEPS];
   int format_fault_engine[ENGINES];
 
-  // Page steps place each matrix and bias array a few beats before the end of a 4 KB page
+  // Page steps place each matrix and bias array a few beats before the end of a 4 KB page,
+  // and half of the other random steps place each of theirs at a random beat of a page
   localparam int PAGE_STEPS = 4;
   localparam int PAGE_BYTES = 1 << PAGE_4K_SHIFT;
+  localparam int PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
   bit st_page[MAX_STEPS];
+  bit st_placed[MAX_STEPS];
   shape_e st_shape[MAX_STEPS];
   longint unsigned st_offset[MAX_STEPS][4];
   int page_requests = 0;
+  int cut_requests[2];
 
   // Matrix area of a step: 0 gate weights, 1 projection weights, 2 gate bias, 3 projection bias
   function automatic longint unsigned area_base(input int sid, input int area);
@@ -170,6 +174,9 @@ module wdec_bench
       ahead = $urandom_range(1, (beats > 16) ? 15 : beats - 1);
       st_offset[sid][area_w] = PAGE_BYTES - BEAT_BYTES * ahead;
       st_offset[sid][area_b] = PAGE_BYTES - BEAT_BYTES * $urandom_range(1, bias_beats - 1);
+    end else if (st_placed[sid]) begin
+      st_offset[sid][area_w] = BEAT_BYTES * $urandom_range(0, PAGE_BEATS - 1);
+      st_offset[sid][area_b] = BEAT_BYTES * $urandom_range(0, PAGE_BEATS - 1);
     end
 
     beat_bits = new[beats];
@@ -439,6 +446,7 @@ module wdec_bench
     cmd.tenant = TENANT_W'($urandom());
     cmd.slot = SLOT_W'($urandom());
     st_page[sid] = (page >= 0);
+    st_placed[sid] = (page < 0) && (shape == SH_RANDOM) && ($urandom_range(0, 1) == 1);
     st_shape[sid] = shape;
     for (int a = 0; a < 4; a++) begin
       st_beats[sid][a]  = 0;
@@ -491,7 +499,9 @@ module wdec_bench
     end
   endfunction
 
-  // Request address check: every request continues its area and stays inside it
+  // Request check: every request continues its area and stays inside it. Its size is the
+  // largest burst (16 beats, 8 for biases) cut at the end of the area and at the end of
+  // the 4 KB page.
   task automatic check_request(input dma_req_t req, input bit bias_client);
     longint unsigned addr = longint'(req.addr);
     int sid = int'(addr >> 24) - 1;
@@ -499,6 +509,8 @@ module wdec_bench
     longint unsigned base;
     int first;
     int beats = int'(req.beats_m1) + 1;
+    int page_left = PAGE_BEATS - int'((addr % PAGE_BYTES) / BEAT_BYTES);
+    int want;
     if (sid < 0 || sid >= steps_built || (area >= 2) != bias_client) begin
       fail($sformatf("request to unknown area %h", addr));
       return;
@@ -515,6 +527,19 @@ module wdec_bench
     if (first != st_asked[sid][area]) begin
       fail($sformatf(
            "step %0d area %0d asks beat %0d, expected %0d", sid, area, first, st_asked[sid][area]));
+    end
+    if ((addr % PAGE_BYTES) + longint'(beats) * BEAT_BYTES > PAGE_BYTES) begin
+      fail($sformatf("request of %0d beats at %h crosses a 4 KB page", beats, addr));
+    end
+    want = bias_client ? BIAS_MAX_BEATS : AXI_MAX_BEATS;
+    if (st_beats[sid][area] - first < want) want = st_beats[sid][area] - first;
+    if (page_left < want) begin
+      want = page_left;
+      cut_requests[bias_client]++;
+    end
+    if (beats != want) begin
+      fail($sformatf("step %0d area %0d: request of %0d beats at beat %0d, expected %0d", sid,
+                     area, beats, first, want));
     end
     st_asked[sid][area] = first + beats;
     if (st_asked[sid][area] > st_beats[sid][area]) begin
@@ -642,6 +667,7 @@ module wdec_bench
   int cov_kill_newer = 0;
   int perf_straddle = 0;
   int wgt_bursts_max = 0;
+  int bias_bursts_max = 0;
   int bias_beats_max = 0;
   int engine_groups[ENGINES];
   int engine_last_rows[ENGINES];
@@ -666,6 +692,10 @@ module wdec_bench
         fail($sformatf("%0d weight bursts in flight", u_wgt_mem.outstanding()));
       end
       if (u_wgt_mem.outstanding() > wgt_bursts_max) wgt_bursts_max = u_wgt_mem.outstanding();
+      if (u_bias_mem.outstanding() > BIAS_MAX_BURSTS) begin
+        fail($sformatf("%0d bias bursts in flight", u_bias_mem.outstanding()));
+      end
+      if (u_bias_mem.outstanding() > bias_bursts_max) bias_bursts_max = u_bias_mem.outstanding();
       if (queue_full(0) && queue_full(1) && u_dut.u_unpack.chk_live[0] &&
           !u_dut.u_unpack.room_ok) begin
         cov_both_held++;
@@ -1054,6 +1084,10 @@ module wdec_bench
       if (fault_hits[f] == 0) fail($sformatf("fault %s never seen", fault_e'(f)));
     end
     if (page_requests == 0) fail("no weight request of a page step started past its first page");
+    if (cut_requests[0] == 0 || cut_requests[1] == 0) begin
+      fail($sformatf("requests cut at a page end: %0d weight, %0d bias", cut_requests[0],
+                     cut_requests[1]));
+    end
     if (one_engine_steps == 0) fail("no step with a single unit passed");
     if (format_fault_engine[0] == 0 || format_fault_engine[1] == 0) begin
       fail($sformatf("format faults in units of engine 0 %0d, engine 1 %0d",
@@ -1084,8 +1118,8 @@ module wdec_bench
     if (shape_ok[SH_SHORT] < 2) fail("short steps beside a held kill did not pass");
     $display("%s: format faults found in units of engine 0 %0d, engine 1 %0d", NAME,
              format_fault_engine[0], format_fault_engine[1]);
-    $display("%s: at most %0d weight bursts in flight, bias bursts of up to %0d beats", NAME,
-             wgt_bursts_max, bias_beats_max);
+    $display("%s: at most %0d weight and %0d bias bursts in flight, bias bursts of up to %0d beats",
+             NAME, wgt_bursts_max, bias_bursts_max, bias_beats_max);
     $display("%s: groups per engine %0d and %0d, last rows %0d and %0d", NAME, engine_groups[0],
              engine_groups[1], engine_last_rows[0], engine_last_rows[1]);
     $display(
@@ -1097,6 +1131,8 @@ module wdec_bench
              shape_ok[SH_PROJ_ONE], shape_ok[SH_FC_ONE], shape_ok[SH_FC_THREE],
              shape_ok[SH_GRU_ODD]);
     $display("%s: %0d weight requests of page steps past their first page", NAME, page_requests);
+    $display("%s: requests cut at a page end: %0d weight, %0d bias", NAME, cut_requests[0],
+             cut_requests[1]);
     $display("%s: %0d pairs across two beats, %0d pairs split between the engines", NAME,
              cov_straddle, cov_split_pair);
     $display("%s: %0d steps, %0d groups checked, %0d cycles, LANES %0d", NAME, steps_checked,
