@@ -1481,8 +1481,8 @@ and Operand-half allocation).
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 40,820
-     - met, bit-exact, 0.8% above the read beats
+     - 40,680
+     - met, bit-exact, 0.4% above the read beats
    * - ``rate_ref_int4``
      - the same with INT4 gate and projection matrices, 1 and 4
      - 36,864
