@@ -12,16 +12,13 @@ Neither runs in CI, and the flow itself is not part of the repository.
 A figure below names the make target that measured it and says when it is not from the
 current RTL.
 
-Every figure of this document is of the RTL with one row engine, except the weight
-decoder's synthesis and floorplan at the end of Results. The second row engine changed
+Two changes since release 1.0 move what is laid out. The second row engine changed
 the RTL of nine units (host_if, job_fetch, sched, wdec, opbuf, mac, act, cell and
-state), and neither ``make synth`` nor a whole ``make pnr-UNIT`` has run on it since. The RTL of
-contain and dma, and of the blocks act_lane, dma_wfeed and dma_wrport, has not changed
-beyond the shared package.
-At full size the block now has a second MAC array, activation unit and cell update, a
-second skid row of 4,096 bits of flops in each MAC array, a second copy of every
-operand bank, a 512-beat weight buffer, a 32-beat bias buffer and two group queues in
-register-file macros, none of which the synthesis figures below include.
+state), and the minimum port delays of the constraints were corrected (see Constraints
+and the port timing model). A layout figure below is from a run on the current RTL and
+constraints unless its table says otherwise. The full-size synthesis ran on the
+two-engine RTL before the DMA's weight port and the decoder's request sizing last
+changed.
 
 Status
 ======
@@ -46,12 +43,13 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - every unit routed on the one-engine RTL with every check met (opbuf, contain,
-       state, mac, host_if, sched, job_fetch, wdec, cell, act and dma), and the blocks
-       act_lane, dma_wfeed and dma_wrport, with a worst setup WNS of +170.1 ps (dma,
-       WC), a worst hold WNS of +5.2 ps (job_fetch and wdec, BC), and no router DRC
-       violation or unrouted net. Each unit ran as ``make pnr-UNIT``, and ``make pnr``
-       has not run as one.
+     - on the current RTL and constraints, opbuf, contain, state, mac and dma_wfeed
+       routed with every check met, with a worst setup WNS of +723.3 ps
+       (dma_wfeed, WC), a worst hold WNS of +13.7 ps (contain, BC), and no router
+       DRC violation or unrouted net. host_if, sched, job_fetch, cell,
+       wdec_unpack, wdec_queue, wdec, act_lane, act, dma_wrport and dma not yet
+       laid out on them (see Results). Each unit ran as ``make pnr-UNIT``, and
+       ``make pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -173,8 +171,10 @@ below the smallest macro depth stay in flops. The job fetcher's layer table and 
 weight decoder's bias buffer are shallower than that depth at the proof size, so their
 RAMs are padded to 64 entries and are macros there as in the full build. The die is
 sized at 35% utilization with an aspect ratio of 1, and cells are placed at a density of
-0.60. The scheduler and the DMA unit place their pins one track apart, because their
-6,799 and 6,159 pins do not fit a die sized by utilization at the default of two.
+0.60. The scheduler, the DMA unit and the decoder's unpack block place their pins one
+track apart, because their 9,262, 6,159 and 3,140 pins do not fit a die sized by
+utilization at the default of two. The scheduler's die is also sized at 27%
+utilization, because its pins need a die about 111 um on a side.
 
 The RTL keeps each unit small at the proof size by holding in macro RAMs what a chip
 would hold in RAM and by sharing what one copy serves at the specified rate. The job
@@ -191,11 +191,13 @@ and one for the two write clients, and each write port takes client beats throug
 two-beat intake queue. The activation unit (55,887 cells after synthesis with its lanes)
 and the DMA unit (82,744 with its blocks) still stay above 40,000, because what remains
 is the arithmetic of one row per cycle and the 512-bit data paths and queues of seven
-clients. Those two units are laid out from blocks.
+clients. Those two units are laid out from blocks. With two engines the weight decoder
+maps to 48,996 cells at the proof size, and it is laid out from blocks too.
 
-Detailed routing of the six smaller units took 13 to 44 minutes here with one to four
-threads and 4.5 to 8.3 GB of memory (see Results). The job fetcher and the weight decoder
-took 13.5 GB and 14.4 GB, so a unit of that size is run with nothing else large beside it.
+Detailed routing of a unit below 15,000 cells took 22 to 40 minutes here with three
+threads and 4.4 to 10.1 GB of memory (see Results). On the one-engine RTL the job
+fetcher and the weight decoder took 13.5 GB and 14.4 GB, so a unit of that size is run
+with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------
@@ -281,10 +283,10 @@ weight decoder it changed 0.18 um of wire on 16 of 362 clock nets, and hold on t
 routed wires went from +10.0 ps after the repair to +2.0 ps after the second routing
 (with BC read as described under Results), against +5.2 ps at sign-off.
 
-Blocks of act and dma
----------------------
+Blocks of act, dma and wdec
+---------------------------
 
-The activation and DMA units are laid out hierarchically. Their largest modules are
+The activation, DMA and weight decoder units are laid out hierarchically. Their largest modules are
 blocks, laid out as units of their own from the same config and then placed in their
 parent as macros.
 
@@ -311,6 +313,16 @@ parent as macros.
      - 2
      - ``bnp_dma_wrport``
      - 12,937 after synthesis, and 6 RAM macros of 64 x 256
+   * - wdec_unpack
+     - wdec
+     - 1
+     - ``bnp_wdec_unpack``
+     - 10,645 after synthesis
+   * - wdec_queue
+     - wdec
+     - 2
+     - ``bnp_wdec_queue``
+     - 5,228 after synthesis, and 4 ``fakeregfile_64x64``
 
 After its last stage, ``make pnr-BLOCK`` also writes the block's abstract with the
 flow's ``generate_abstract`` step. It is a LEF view and a timing model for each of WC and
@@ -320,6 +332,7 @@ blocks. Every block must therefore be laid out before its parent::
 
    make pnr-act_lane pnr-act
    make pnr-dma_wfeed pnr-dma_wrport pnr-dma
+   make pnr-wdec_unpack pnr-wdec_queue pnr-wdec
 
 The default ``PNR_UNITS`` of ``make pnr`` keeps that order. A parent run stops before
 the flow starts when an abstract of one of its blocks is missing, and names the file. A
@@ -396,13 +409,12 @@ the first edge is now answered as a bus error with the others from before the re
 Results
 =======
 
-Every row below was measured by ``make pnr-UNIT`` at 2,500 ps, with the ports timed
-against the clock at the unit's own flops, on the one-engine RTL. A unit is routed when
-every net is routed with no router DRC violation. The hold buffers are those the flow
-adds after synthesis, and for a unit routed twice also those added on the routed wires
-(see Constraints and the port timing model). The detailed router ran with three threads,
-but for state, which ran with one beside another unit, sched, wdec, host_if and dma, which ran
-with four (dma's fill step with three), and job_fetch, which ran with six.
+Every row of the first table was measured by ``make pnr-UNIT`` at 2,500 ps on the
+current RTL and constraints, with the ports timed against the clock at the unit's own
+flops. A unit is routed when every net is routed with no router DRC violation. The hold
+buffers are those the flow adds after synthesis, and for a unit routed twice also those
+added on the routed wires (see Constraints and the port timing model). Two units ran at
+a time, each with three threads.
 
 .. list-table:: Layout at the proof size, ``make pnr``
    :header-rows: 1
@@ -418,152 +430,95 @@ with four (dma's fill step with three), and job_fetch, which ran with six.
      - macros
      - detailed routing
    * - opbuf
-     - 3,399, 35
-     - 1,479
+     - 3,934, 51
+     - 1,562
      - routed, every check met
-     - +1,003.0 / +1,362.8
-     - +89.2 / +18.0
-     - 6,829, 36%
-     - 4 of 64 x 256
-     - 13 min, 4.6 GB
+     - +1,035.5 / +1,359.7
+     - +51.8 / +17.2
+     - 13,217, 36%
+     - 8 of 64 x 256
+     - 40 min, 10.1 GB
    * - contain
-     - 11,744, 6
+     - 11,744, 0
      - 219
      - routed, every check met
-     - +855.8 / +944.6
-     - +75.1 / +9.8
+     - +846.3 / +944.7
+     - +65.3 / +13.7
      - 1,553, 36%
      -
-     - 22 min, 4.5 GB
+     - 22 min, 4.4 GB
    * - state
-     - 9,624, 176
-     - 2,140
+     - 11,589, 387
+     - 2,253
      - routed, every check met
-     - +942.0 / +1,367.2
-     - +86.3 / +14.5
-     - 6,451, 36%
-     - 3 of 64 x 256, 1 of 128 x 64
-     - 44 min, 5.6 GB
+     - +792.2 / +1,279.0
+     - +79.7 / +19.3
+     - 9,530, 36%
+     - 5 of 64 x 256
+     - 37 min, 8.6 GB
    * - mac
-     - 14,697, 0
+     - 14,196, 4
      - 1,151
      - routed, every check met
-     - +807.1 / +1,266.2
-     - +48.3 / +14.3
-     - 2,201, 37%
+     - +885.9 / +1,306.4
+     - +44.8 / +16.7
+     - 2,177, 37%
      -
-     - 18 min, 5.5 GB
-   * - host_if
-     - 18,008, 0
-     - 1,857
-     - routed, every check met
-     - +636.1 / +808.5
-     - +63.8 / +12.2
-     - 2,683, 38%
-     -
-     - 28 min, 7.3 GB
-   * - sched
-     - 22,984, 0
-     - 6,799
-     - routed, every check met
-     - +243.0 / +657.3
-     - +57.0 / +11.1
-     - 3,251, 38%
-     -
-     - 17 min, 8.3 GB
-   * - job_fetch
-     - 23,696, 63 and 462 after routing
-     - 2,359
-     - routed, every check met. The first attempt, before the hold repair on the routed
-       wires, was routed with hold 11.5 ps short at BC.
-     - +1,046.9 / +1,341.4
-     - +56.5 / +5.2
-     - 10,107, 36%
-     - 4 of 64 x 256
-     - 54 min, 13.5 GB, routed twice
-   * - wdec
-     - 27,510, 372 and 80 after routing
-     - 2,081
-     - routed, every check met. The repair on the routed wires took hold from -9.8 ps
-       to +10.0 ps and the second routing, which routed 1,423 nets again and no clock
-       net, left +2.0 ps, all three in the step's timing of that run, which read the
-       parasitics once for both corners (see the note below). It changed 0.18 um of
-       wire on 16 of the 362 clock nets.
-     - +221.5 / +977.2
-     - +67.5 / +5.2
-     - 13,144, 36%
-     - 16 of 128 x 64, 2 of 64 x 256
-     - 54 min, 14.4 GB, and 42 min, 17.8 GB for the fill step with the second routing
-   * - cell
-     - 34,767, 0
-     - 1,018
-     - routed, every check met
-     - +765.4 / +1,270.4
-     - +88.2 / +18.6
-     - 4,303, 36%
-     -
-     - 18 min, 9.6 GB
-   * - act
-     - 6,409 and 2 blocks (55,887 with the lanes), 121
-     - 1,028
-     - routed, every check met, on the abstracts of the two lanes
-     - +786.3 / +1,354.8
-     - +95.5 / +22.9
-     - 19,122, 35%
-     - 2 act_lane of 94.73 x 94.73 um
-     - 27 min, 6.9 GB
-   * - act_lane
-     - 24,739, 0
-     - 156
-     - block of act, routed, every check met
-     - +354.4 / +1,065.9
-     - +93.8 / +19.7
-     - 2,926, 36%
-     -
-     - 9 min, 8.1 GB
-   * - dma
-     - 37,757 and 3 blocks (82,744 with the blocks), 8,529 and 2 after routing
-     - 6,159
-     - parent of dma_wfeed and dma_wrport, blocks placed by hand, routed, every check
-       met. Global routing left no overflow, with setup +7.5 ps at WC on estimated
-       wires, on a path from the ``tenant_flush`` input into the operand read port's
-       issued queue with 17 hold buffers on it. Hold on the routed wires was +9.3 ps,
-       and the repair to the 10 ps margin added 2 buffers. The second routing routed
-       their 4 nets again and no clock net, changed 0.25 um of wire on 9 of the 364
-       clock nets, and took hold from +10.1 to +11.2 ps.
-     - +170.1 / +660.1
-     - +60.3 / +11.2
-     - 53,882, 34%, die 292.5 x 552.2 um
-     - 2 dma_wrport of 123.19 x 158.95 um, 1 dma_wfeed of 90.42 x 90.42 um
-     - 61 min, 19.5 GB with four threads, and 56 min, 22.6 GB for the fill step with
-       the second routing with three threads
+     - 24 min, 5.4 GB
    * - dma_wfeed
      - 19,113, 0
      - 1,744
-     - block of dma, routed, every check met
+     - routed, every check met
      - +723.3 / +1,214.7
-     - +91.8 / +18.1
+     - +77.7 / +23.1
      - 2,805, 38%
      -
-     - 27 min, 8.7 GB
+     - 45 min, 8.7 GB
+
+The units host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act,
+dma_wrport and dma have not been laid out on the current RTL and constraints. A layout
+of the DMA unit or of the weight decoder's parent needs the machine to itself (the DMA's
+fill step took 22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of host_if,
+sched, job_fetch, cell, wdec, act_lane, act, dma_wrport and dma were on the one-engine
+RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which
+credited 50 ps of hold twice where two units meet), so the table below records them and
+signs off nothing of the current block. Each was routed with every check met by its own
+``make pnr-UNIT``, and ``make pnr`` has never run as one.
+
+.. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
+   :header-rows: 1
+
+   * - unit
+     - setup WNS, WC / BC (ps)
+     - hold WNS, WC / BC (ps)
+   * - host_if
+     - +636.1 / +808.5
+     - +63.8 / +12.2
+   * - sched
+     - +243.0 / +657.3
+     - +57.0 / +11.1
+   * - job_fetch
+     - +1,046.9 / +1,341.4
+     - +56.5 / +5.2
+   * - cell
+     - +765.4 / +1,270.4
+     - +88.2 / +18.6
+   * - wdec
+     - +221.5 / +977.2
+     - +67.5 / +5.2
+   * - act_lane
+     - +354.4 / +1,065.9
+     - +93.8 / +19.7
+   * - act
+     - +786.3 / +1,354.8
+     - +95.5 / +22.9
    * - dma_wrport
-     - 12,937, 77
-     - 1,312
-     - block of dma, routed, every check met, with its RAMs placed by hand. Two earlier
-       floorplans with the RAMs placed by the macro placer (35% utilization with the
-       pins kept off the die edges in front of the RAMs, and 25%) failed global routing
-       on congestion over and between the RAMs (overflow 19,399 at 35%).
      - +803.2 / +1,263.6
      - +96.0 / +17.1
-     - 11,284, 61%
-     - 6 of 64 x 256
-     - 21 min, 6.6 GB
+   * - dma
+     - +170.1 / +660.1
+     - +60.3 / +11.2
 
-All eleven units and the three blocks of act and dma are routed with every check met,
-each by its own ``make pnr-UNIT``. ``make pnr`` has not run as one, and a unit laid out
-before the latest change to the hold step on the routed wires keeps the figures of its
-own run. The DMA unit's fill step with the second routing took 22.6 GB of the machine's
-23.5 GB, so nothing else can run beside it.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
@@ -576,29 +531,19 @@ figures are not used. The hold step read once too when the weight decoder was la
 so its repair there worked from -9.8 ps at BC where the per-corner figure of the same
 routed unit is -6.8 ps. It reads per corner now.
 
-Weight decoder on the two-engine RTL
-------------------------------------
+Weight decoder from blocks
+--------------------------
 
-The weight decoder of two engines has been taken at the proof size through the
-synthesis and floorplan steps of the ``make pnr-wdec`` flow, and not yet through
-placement and routing. Its worst path at the floorplan runs from the step kill tag to
-the slot of the beat queue.
+The two-engine decoder maps to 48,996 cells at the proof size when it is synthesized
+flat, above the 40,000 cells that the flow routes as one block. Its own logic outside
+any submodule is about half of that (the weight beat store and window of four 512-bit
+slots, the bias read-ahead and the port registers), so only the unpack stage and the
+two group queues are cut out as blocks, and the parent keeps 33,771 cells after
+synthesis with the blocks cut (the synthesis step of ``make pnr-wdec``). The request
+issuers and the step queue cannot be blocks, because their instances differ in
+parameters or take a type parameter. Moving the beat store into a module of its own
+would take the parent to about 18,000 cells.
 
-.. list-table:: Weight decoder at the proof size, synthesis and floorplan of ``make pnr-wdec``
-   :header-rows: 1
-
-   * - figure
-     - two-engine RTL
-     - one-engine RTL (routed)
-   * - cells after synthesis
-     - 49,711
-     - 27,510
-   * - macros
-     - 8 ``fakeregfile_64x64``, 4 of 256 x 256, 2 of 64 x 256
-     - 16 of 128 x 64, 2 of 64 x 256
-   * - worst setup slack at WC
-     - +779.3 ps at the floorplan
-     - +221.5 ps routed
-
-The unit has not been placed or routed on the two-engine RTL. At 49,711 cells it is
-above the 40,000 cells that the flow routes as one block (see Layout).
+The parent places 4 RAMs of 256 x 256, 2 of 64 x 256, the unpack block and the two
+queue blocks. It has not been placed or routed, because it needs the blocks'
+abstracts and, at its size, the machine to itself.

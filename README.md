@@ -101,18 +101,20 @@ The table sums up the last runs. Besra-NPU verification gives every measured fig
 its target and the run that measured it, and Besra-NPU implementation the synthesis and
 layout figures. A row marked "release 1.0" was measured on the RTL of release 1.0, with
 one row engine, and has not been measured again since the second engine was added. The
-rates of steps back to back are per step, with two jobs at a time, at full size, and at
-256 cycles of latency without back-pressure unless the row says otherwise. The cycle
-figures come from `make test` on the current two-engine RTL.
+rates are per step within two jobs of many frames running side by side, at full size,
+and at 256 cycles of latency without back-pressure unless the row says otherwise. They
+hold for any placement that the memory formats allow. The cycle figures come from
+`make test` on the current two-engine RTL.
 
 | figure | result | target | measured by |
 |---|---|---|---|
 | reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 60,056 cycles, bit-exact | at most 64,000 cycles | `make test-ref_step_latency` |
 | the same against the requirement | 60,136 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| reference steps back to back at INT8 | 41,545 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8` |
-| reference steps back to back, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make test-rate_ref_int4` |
+| reference steps at INT8 | 40,619 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8` |
+| the same with every buffer 704 bytes past a 4 KB boundary | 40,680 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8_offset` |
+| reference steps, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make test-rate_ref_int4` |
 | dense INT4 LSTM, rows of 1,024 columns | 65,672 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make test-rate_lstm_dense` |
-| GRU, rows of four groups | 5,410 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make test-rate_gru` |
+| GRU, rows of four groups | 5,567 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make test-rate_gru` |
 | FC, rows of one group | 2,049 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make test-rate_fc` |
 | reference steps back to back, 30% back-pressure | 58,788 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make test-bandwidth` |
 | `make test` suite, 72 tests | 72 passed, none failed, `accuracy` included | self-checking tests of the stated targets | `make test` |
@@ -123,8 +125,8 @@ figures come from `make test` on the current two-engine RTL.
 | mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101) | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
-| full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
-| layout at 400 MHz | every unit and the blocks act_lane, dma_wfeed and dma_wrport routed with every check met, worst setup +170.1 ps (dma, WC), worst hold +5.2 ps (job_fetch and wdec, BC) (release 1.0, and the RTL of nine units has changed since). On the two-engine RTL the weight decoder has been taken through the synthesis and floorplan of `make pnr-wdec` at the proof size, not routed, with 49,711 cells and setup +779.3 ps at the floorplan | every unit routed with every check met | `make pnr-UNIT` for each unit |
+| full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
+| layout at 400 MHz | on the current RTL and constraints, opbuf, contain, state, mac and dma_wfeed routed with every check met, worst setup +723.3 ps (dma_wfeed, WC), worst hold +13.7 ps (contain, BC). host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act, dma_wrport and dma not yet laid out on them; the decoder's blocks never were, and the last layouts of the others, on the one-engine RTL with the earlier minimum port delays, met every check | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
 ## Known issues
 
