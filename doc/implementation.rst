@@ -43,13 +43,13 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL and constraints, opbuf, contain, state, mac and dma_wfeed
-       routed with every check met, with a worst setup WNS of +723.3 ps
-       (dma_wfeed, WC), a worst hold WNS of +13.7 ps (contain, BC), and no router
-       DRC violation or unrouted net. host_if, sched, job_fetch, cell,
-       wdec_unpack, wdec_queue, wdec, act_lane, act, dma_wrport and dma not yet
-       laid out on them (see Results). Each unit ran as ``make pnr-UNIT``, and
-       ``make pnr`` has not run as one.
+     - on the current RTL and constraints, opbuf, contain, state, mac, host_if and
+       dma_wfeed routed with every check met, with a worst setup WNS of +711.8 ps
+       (host_if, WC), a worst hold WNS of +13.7 ps (contain, BC), and no router
+       DRC violation or unrouted net. sched, job_fetch, cell, wdec_unpack,
+       wdec_queue, wdec, act_lane, act, dma_wrport and dma not yet laid out on
+       them (see Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr``
+       has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -465,6 +465,15 @@ a time, each with three threads.
      - 2,177, 37%
      -
      - 24 min, 5.4 GB
+   * - host_if
+     - 18,187, 0
+     - 1,857
+     - routed, every check met
+     - +711.8 / +849.2
+     - +68.2 / +14.2
+     - 2,685, 38%
+     -
+     - 45 min, 6.8 GB
    * - dma_wfeed
      - 19,113, 0
      - 1,744
@@ -475,15 +484,15 @@ a time, each with three threads.
      -
      - 45 min, 8.7 GB
 
-The units host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act,
+The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act,
 dma_wrport and dma have not been laid out on the current RTL and constraints. A layout
 of the DMA unit or of the weight decoder's parent needs the machine to itself (the DMA's
-fill step took 22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of host_if,
-sched, job_fetch, cell, wdec, act_lane, act, dma_wrport and dma were on the one-engine
-RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which
-credited 50 ps of hold twice where two units meet), so the table below records them and
-signs off nothing of the current block. Each was routed with every check met by its own
-``make pnr-UNIT``, and ``make pnr`` has never run as one.
+fill step took 22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of sched,
+job_fetch, cell, wdec, act_lane, act, dma_wrport and dma were on the one-engine RTL with
+the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps
+of hold twice where two units meet), so the table below records them and signs off
+nothing of the current block. Each was routed with every check met by its own ``make
+pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -491,9 +500,6 @@ signs off nothing of the current block. Each was routed with every check met by 
    * - unit
      - setup WNS, WC / BC (ps)
      - hold WNS, WC / BC (ps)
-   * - host_if
-     - +636.1 / +808.5
-     - +63.8 / +12.2
    * - sched
      - +243.0 / +657.3
      - +57.0 / +11.1
