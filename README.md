@@ -120,7 +120,7 @@ hold for any placement that the memory formats allow. The cycle figures come fro
 | `make test` suite, 72 tests | 72 passed, none failed, `accuracy` included | self-checking tests of the stated targets | `make test` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
-| CI time on two cores | about 53 minutes to the mutation table, the whole run estimated at 75 to 85 minutes (not timed to its end, see known issues); 46 minutes in release 1.0 | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| CI time on two cores | not measured to its end on the current RTL: started on two cores beside two layout flows, it was still in the coverage suite after 85 minutes (see known issues); the previous RTL passed CI in 53 minutes on the CI machine, and release 1.0 took 46 minutes on two cores | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 100% of lines, and at least 95.5% of branches, 128 of 128 bins hit (release 1.0, and the cover groups now have 137 bins) | 90% of lines and branches, and the cover points | `make coverage` |
 | mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101) | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
@@ -134,6 +134,7 @@ Every known issue is listed in `dv/known_issues.txt`, one line and one reason ea
 failing tests, uncovered lines, weaknesses of the tests and proofs, missed targets and
 departures from the requirements. The `CONFIG` register and `sw/include/bnp_regs.h` still
 give release 1.0, with minor release 0, and the release that carries the second row
-engine has not been named. Layout, the gate-level run of the netlist, coverage, the
-full-size tests of `make test-full`, the random regression and the CI time have not been
-measured on the two-engine RTL.
+engine has not been named. The layout of the units that Besra-NPU implementation lists
+as not yet laid out, the full-size synthesis and the gate-level run of the netlist on the
+current RTL, coverage, the full-size tests of `make test-full`, the random regression and
+the CI time to its end have not been measured on the two-engine RTL.
