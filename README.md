@@ -117,7 +117,7 @@ hold for any placement that the memory formats allow. The cycle figures come fro
 | GRU, rows of four groups | 5,567 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make test-rate_gru` |
 | FC, rows of one group | 2,049 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make test-rate_fc` |
 | reference steps back to back, 30% back-pressure | 58,788 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make test-bandwidth` |
-| `make test` suite, 72 tests | 72 passed, none failed, `accuracy` included | self-checking tests of the stated targets | `make test` |
+| `make test` suite, 73 tests | 72 of 72 passed in its last whole run, `accuracy` included, before `rate_ref_int8_offset` was added; the changed tests and those of the units changed since passed on their own | self-checking tests of the stated targets | `make test` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
 | CI time on two cores | not measured to its end on the current RTL: started on two cores beside two layout flows, it was still in the coverage suite after 85 minutes (see known issues); the previous RTL passed CI in 53 minutes on the CI machine, and release 1.0 took 46 minutes on two cores | about half an hour aimed at, at most 90 minutes | `.ci/run` |
