@@ -17,7 +17,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set input_max [expr {0.3 * $clk_period}]
 set input_min 45
 set output_max [expr {0.3 * $clk_period}]
-set output_min -45
+set output_min [expr {-$input_min}]
 
 # Port reference
 # Port delays are taken from the clock at a flop of the unit's own tree, because the
