@@ -15,21 +15,23 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 all: lint test elab
 
-# CI: lint and elaboration side by side, then the make test suite once with coverage (one
-# test per core, each passing or failing exactly as in make test, and the coverage report
-# after it) beside the proofs, then the whole mutant table. The proofs run one at a time
-# at normal priority, because their limits are wall-clock limits, and the coverage run is
-# niced, so it takes the second core and whatever the proofs leave. Every step runs, and
-# any failed step fails ci.
+# CI: lint and elaboration side by side, then the proofs beside the make test suite with
+# coverage (each test passing or failing exactly as in make test, and the coverage report
+# after it) and then the whole mutant table. The proofs run at normal priority, one at a
+# time on two cores and half the cores on more, because their limits are wall-clock
+# limits. Coverage and mutants are niced, so they take the cores that the proofs leave.
+# Every step runs, and any failed step fails ci.
+CI_FORMAL_JOBS := $(shell cores=$$(nproc); echo $$(( cores > 3 ? cores / 2 : 1 )))
+
 ci:
 	@status=0; mkdir -p $(BUILD); \
 	$(MAKE) --no-print-directory -j 2 lint elab || { echo "ci: lint or elab failed"; status=1; }; \
-	$(MAKE) --no-print-directory formal-ci FORMAL_JOBS=1 >$(BUILD)/formal-ci.log 2>&1 & proofs=$$!; \
+	$(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) >$(BUILD)/formal-ci.log 2>&1 & proofs=$$!; \
 	TEST_JOBS=$${TEST_JOBS:-$$(nproc)} nice -n 10 $(MAKE) --no-print-directory coverage || \
 	  { echo "ci: coverage failed"; status=1; }; \
+	MUTANT_PROOF_SIZES=pnr nice -n 10 $(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
 	wait $$proofs; proved=$$?; cat $(BUILD)/formal-ci.log; \
 	[ $$proved = 0 ] || { echo "ci: formal-ci failed"; status=1; }; \
-	MUTANT_PROOF_SIZES=pnr $(MAKE) --no-print-directory mutants || { echo "ci: mutants failed"; status=1; }; \
 	exit $$status
 
 # Lint both builds with Verilator and slang

@@ -258,9 +258,10 @@ builds in Yosys, flat and with the hierarchy kept, and fails on a latch, a loop,
 undriven or multiply driven net. It runs one Yosys per build, so lint and the two
 elaborations share the cores.
 
-``make ci`` runs ``make lint`` and ``make elab`` side by side, then ``make formal-ci`` one
-proof at a time beside ``make coverage`` (niced, one test per core), then ``make
-mutants`` with the proofs at the pnr size, and fails if any of them fails. The
+``make ci`` runs ``make lint`` and ``make elab`` side by side, then ``make formal-ci``
+beside ``make coverage`` (niced, one test per core) followed by ``make mutants`` (niced,
+with the proofs at the pnr size), and fails if any of them fails. The proofs run one at
+a time on two cores and half as many as there are cores on more. The
 requirements aim at half an hour, and the CI machine allows 90 minutes on two cores.
 
 ``make coverage`` is the ``make test`` suite built once with coverage, so in CI the
