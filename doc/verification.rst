@@ -317,9 +317,13 @@ in ``make test-full``.
        are at least four units apart. No group of a killed step may be taken more than
        one cycle after the kill, and the step beside it must come out whole. Weight
        bursts in flight must never pass 24 and must reach 24, and bias bursts must
-       never pass 8 beats and must reach 8. Three steps run
-       without latency and must reach 1.95 groups per cycle with neither engine
-       starved: INT8, INT4 (with pairs cut across two beats) and a dense INT4 LSTM.
+       never pass 8 beats and must reach 8 beats. Bias bursts in flight must never pass
+       8 and must reach 8, in two projected-LSTM steps whose bias arrays start a beat
+       before a 4 KB page end and are read at 100 to 120 cycles of latency, and the
+       issuer must be seen holding a further burst for eight cycles while 8 are in
+       flight. Three steps run without latency and must reach 1.95 groups per cycle
+       with neither engine starved: INT8, INT4 (with pairs cut across two beats) and a
+       dense INT4 LSTM.
    * - ``opbuf``
      - the operand buffer with memory, two array models, two m_t writers and a
        scheduler model, including projected steps back to back. Both engines read one

@@ -36,7 +36,8 @@ module wdec_bench
     SH_PERF4,
     SH_DENSE4,
     SH_LONG,
-    SH_SHORT
+    SH_SHORT,
+    SH_BIAS
   } shape_e;
 
   // One group as packed in memory, before the decoder
@@ -177,6 +178,8 @@ module wdec_bench
     end else if (st_placed[sid]) begin
       st_offset[sid][area_w] = BEAT_BYTES * $urandom_range(0, PAGE_BEATS - 1);
       st_offset[sid][area_b] = BEAT_BYTES * $urandom_range(0, PAGE_BEATS - 1);
+    end else if (st_shape[sid] == SH_BIAS) begin
+      st_offset[sid][area_b] = PAGE_BYTES - BEAT_BYTES;
     end
 
     beat_bits = new[beats];
@@ -388,6 +391,17 @@ module wdec_bench
         cells = 11;
         kx = 2 * LANES;
         kh = 0;
+      end
+      // Bias arrays of 10 and 2 beats, each cut a beat before a page end into bursts of
+      // 1, 8 and 1 beats and of 1 and 1, so two steps ask for ten short bursts
+      SH_BIAS: begin
+        cmd.ltype = LT_PLSTM;
+        in_w = LANES;
+        cells = 10 * BIAS_ROWS_PER_BEAT / 4;
+        proj = 2 * BIAS_ROWS_PER_BEAT;
+        kx = LANES;
+        kh = 0;
+        kp = LANES;
       end
       SH_DENSE4: begin
         cmd.ltype = LT_LSTM;
@@ -671,7 +685,7 @@ module wdec_bench
   int bias_beats_max = 0;
   int engine_groups[ENGINES];
   int engine_last_rows[ENGINES];
-  int shape_ok[SH_SHORT+1];
+  int shape_ok[SH_BIAS+1];
 
   // A queue counts as full when it has no room for a pair
   function automatic bit queue_full(input int e);
@@ -720,6 +734,58 @@ module wdec_bench
       if (u_dut.queue_push[0][0] && u_dut.queue_push[1][0]) cov_split_pair++;
       if (32'(u_dut.g_queue[0].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[0]++;
       if (32'(u_dut.g_queue[1].u_group_queue.stored_total) + 2 > GROUP_QUEUE_DEPTH) cov_full[1]++;
+    end
+  end
+
+  // The bias issuer counts as held at its limit when BIAS_MAX_BURSTS are in flight, no
+  // request is presented and a clean step still owes a burst that has buffer room for
+  // certain. The decoder holds at most the bias beats asked for by the steps in flight,
+  // the beats still owed to steps already reported and two beats behind its port register.
+  int bias_held_run = 0;
+  int cov_bias_held = 0;
+
+  function automatic int bias_burst_at(input int sid, input int area);
+    longint unsigned addr = matrix_base(sid, area) + longint'(st_asked[sid][area]) * BEAT_BYTES;
+    int page_left = PAGE_BEATS - int'((addr % PAGE_BYTES) / BEAT_BYTES);
+    int burst = st_beats[sid][area] - st_asked[sid][area];
+    if (burst > BIAS_MAX_BEATS) burst = BIAS_MAX_BEATS;
+    if (burst > page_left) burst = page_left;
+    return burst;
+  endfunction
+
+  // Size of the bias burst the issuer must hold, 0 if none or if room is not certain
+  function automatic int bias_held_burst();
+    int used = 2;
+    int burst = 0;
+    bit live[int];
+    foreach (order[i]) begin
+      int sid = order[i];
+      if (st_fault[sid] != E_NONE || st_kill_at[sid] >= 0 || st_kill_cycle[sid] >= 0) return 0;
+      live[sid] = 1'b1;
+      for (int area = 2; area < 4; area++) begin
+        used += st_asked[sid][area];
+        if (burst == 0 && st_asked[sid][area] < st_beats[sid][area]) begin
+          burst = bias_burst_at(sid, area);
+        end
+      end
+    end
+    for (int i = 0; i < u_bias_mem.outstanding(); i++) begin
+      if (!live.exists(int'(u_bias_mem.pending[i].addr >> 24) - 1)) begin
+        used += u_bias_mem.pending[i].beats;
+      end
+    end
+    return (used + burst <= BBUF_BEATS) ? burst : 0;
+  endfunction
+
+  // With room and a burst owed the issuer presents it within four cycles, even at a new
+  // step, so eight cycles without one can only be the limit
+  always @(posedge clk) begin
+    if (rst_n && u_bias_mem.outstanding() == BIAS_MAX_BURSTS && !bias_rd.req_valid &&
+        bias_held_burst() != 0) begin
+      bias_held_run++;
+      if (bias_held_run == 8) cov_bias_held++;
+    end else begin
+      bias_held_run = 0;
     end
   end
 
@@ -919,7 +985,7 @@ module wdec_bench
   initial begin
     int steps;
     int first_directed, stall_step, kill_step, perf8_step, perf4_step, dense_step;
-    int held_step;
+    int held_step, bias_step;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     steps = 48;
@@ -1072,6 +1138,31 @@ module wdec_bench
     measure(perf8_step, 1.95);
     measure(perf4_step, 1.95);
     measure(dense_step, 1.95);
+
+    // Two steps of short bias bursts from a slow memory, so that eight bursts are in
+    // flight while two more wait
+    bias_step = steps_built;
+    build_step(steps_built, E_NONE, SH_BIAS);
+    build_step(steps_built + 1, E_NONE, SH_BIAS);
+    steps_built += 2;
+    begin
+      int bias_ready = u_bias_mem.ready_pct;
+      int bias_gap = u_bias_mem.gap_pct;
+      int bias_min_latency = u_bias_mem.min_latency;
+      int bias_max_latency = u_bias_mem.max_latency;
+      ready_pct = '{100, 100};
+      u_bias_mem.ready_pct = 100;
+      u_bias_mem.gap_pct = 0;
+      u_bias_mem.min_latency = 100;
+      u_bias_mem.max_latency = 120;
+      issue_step(bias_step, 0);
+      issue_step(bias_step + 1, 0);
+      drain(400000);
+      u_bias_mem.ready_pct = bias_ready;
+      u_bias_mem.gap_pct = bias_gap;
+      u_bias_mem.min_latency = bias_min_latency;
+      u_bias_mem.max_latency = bias_max_latency;
+    end
     repeat (200) @(posedge clk);
 
     if (u_wgt_mem.outstanding() != 0 || u_bias_mem.outstanding() != 0) begin
@@ -1100,6 +1191,14 @@ module wdec_bench
       fail($sformatf("burst limits not reached: %0d weight bursts in flight, bias bursts of %0d",
                      wgt_bursts_max, bias_beats_max));
     end
+    if (bias_bursts_max != BIAS_MAX_BURSTS) begin
+      fail($sformatf("bias burst limit not reached: at most %0d of %0d in flight",
+                     bias_bursts_max, BIAS_MAX_BURSTS));
+    end
+    if (cov_bias_held == 0) begin
+      fail($sformatf("no bias request held with %0d bursts in flight", BIAS_MAX_BURSTS));
+    end
+    if (shape_ok[SH_BIAS] < 2) fail("steps of short bias bursts did not pass");
     if (cov_kill_queue[0] == 0 || cov_kill_queue[1] == 0) begin
       fail("no kill while both queues held groups of the step");
     end
@@ -1120,6 +1219,8 @@ module wdec_bench
              format_fault_engine[0], format_fault_engine[1]);
     $display("%s: at most %0d weight and %0d bias bursts in flight, bias bursts of up to %0d beats",
              NAME, wgt_bursts_max, bias_bursts_max, bias_beats_max);
+    $display("%s: bias requests held %0d times with %0d bursts in flight", NAME, cov_bias_held,
+             BIAS_MAX_BURSTS);
     $display("%s: groups per engine %0d and %0d, last rows %0d and %0d", NAME, engine_groups[0],
              engine_groups[1], engine_last_rows[0], engine_last_rows[1]);
     $display(
