@@ -11,7 +11,8 @@ cover: depth 12
 multiclock off
 
 [engines]
-prove: smtbmc yices
+# bitwuzla closes the induction step in about a third of the time yices takes
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

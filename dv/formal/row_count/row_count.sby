@@ -59,7 +59,9 @@ mac_engine1_cover: depth 16
 wdec_cover: depth 24
 
 [engines]
-smtbmc bitwuzla
+# boolector reaches the decoder cover points in under a quarter of the time bitwuzla takes
+wdec_cover: smtbmc boolector
+~wdec_cover: smtbmc bitwuzla
 
 [script]
 --pycode-begin--

@@ -15,7 +15,8 @@ vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+# boolector reaches the cover points in about half the time bitwuzla takes
+cover: smtbmc boolector
 
 [script]
 read_slang -D BNP_FORMAL --top tb_sched_formal bnp_pkg.sv bnp_step_if.sv bnp_job_if.sv bnp_cpl_if.sv bnp_desc_if.sv bnp_dmactl_if.sv bnp_ctrl_if.sv bnp_cnt_if.sv bnp_cfg_if.sv bnp_ram_1r1w.sv bnp_sched_board.sv bnp_sched_fair.sv bnp_sched_step.sv bnp_sched_wait.sv bnp_sched.sv bnp_sched_formal.sv tb_sched_formal.sv
