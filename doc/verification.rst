@@ -742,7 +742,7 @@ which ``make formal-ci`` cuts to 300 s.
        for its direction, as the window stood when the burst was checked, within one
        4 KB page and at most 16 beats. Window registers, client requests, cuts, resets
        and the AXI slave are free.
-     - k-induction, smtbmc with yices
+     - k-induction, smtbmc with bitwuzla
      - proved, k = 4
    * - ``row_count_wdec``
      - On the group stream of each engine, every group the MAC array takes carries a
@@ -791,7 +791,7 @@ which ``make formal-ci`` cuts to 300 s.
        two cycles after the register block receives them. A write answered SLVERR
        changes no window. Block reset restores the reset values, and a tenant reset
        keeps them. The AXI4-Lite inputs are free.
-     - k-induction, smtbmc with yices
+     - k-induction, smtbmc with bitwuzla
      - proved, k = 4
 
 The row-count proof is cut in two at the weight group interface. The decoder half

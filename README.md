@@ -63,8 +63,8 @@ DPI-C.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
-bitwuzla, and Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs what is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
+bitwuzla and boolector, and Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs what is
 missing and runs the test command:
 
 ```
