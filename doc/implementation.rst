@@ -43,13 +43,13 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL and constraints, opbuf, contain, state, mac, host_if and
-       dma_wfeed routed with every check met, with a worst setup WNS of +711.8 ps
-       (host_if, WC), a worst hold WNS of +13.7 ps (contain, BC), and no router
-       DRC violation or unrouted net. sched, job_fetch, cell, wdec_unpack,
-       wdec_queue, wdec, act_lane, act, dma_wrport and dma not yet laid out on
-       them (see Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr``
-       has not run as one.
+     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, dma_wfeed
+       and dma_wrport routed with every check met, with a worst setup WNS of
+       +711.8 ps (host_if, WC), a worst hold WNS of +13.7 ps (contain, BC), and no
+       router DRC violation or unrouted net. sched, job_fetch, cell, wdec_unpack,
+       wdec_queue, wdec, act_lane, act and dma not yet laid out on them (see
+       Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
+       as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -483,16 +483,25 @@ a time, each with three threads.
      - 2,805, 38%
      -
      - 45 min, 8.7 GB
+   * - dma_wrport
+     - 12,937, 77
+     - 1,312
+     - routed, every check met
+     - +803.2 / +1,263.6
+     - +61.4 / +17.1
+     - 11,284, 61%
+     - 6 of 64 x 256
+     - 45 min, 6.6 GB
 
-The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act,
-dma_wrport and dma have not been laid out on the current RTL and constraints. A layout
-of the DMA unit or of the weight decoder's parent needs the machine to itself (the DMA's
-fill step took 22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of sched,
-job_fetch, cell, wdec, act_lane, act, dma_wrport and dma were on the one-engine RTL with
-the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps
-of hold twice where two units meet), so the table below records them and signs off
-nothing of the current block. Each was routed with every check met by its own ``make
-pnr-UNIT``, and ``make pnr`` has never run as one.
+The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act and dma
+have not been laid out on the current RTL and constraints. A layout of the DMA unit or
+of the weight decoder's parent needs the machine to itself (the DMA's fill step took
+22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of sched, job_fetch, cell,
+wdec, act_lane, act and dma were on the one-engine RTL with the earlier minimum delays
+(100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold twice where two
+units meet), so the table below records them and signs off nothing of the current block.
+Each was routed with every check met by its own ``make pnr-UNIT``, and ``make pnr`` has
+never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -518,9 +527,6 @@ pnr-UNIT``, and ``make pnr`` has never run as one.
    * - act
      - +786.3 / +1,354.8
      - +95.5 / +22.9
-   * - dma_wrport
-     - +803.2 / +1,263.6
-     - +96.0 / +17.1
    * - dma
      - +170.1 / +660.1
      - +60.3 / +11.2
