@@ -335,8 +335,9 @@ leaves 8 of the 32 reads for the other clients. Both engines on INT8 rows need o
 weight beat per cycle, which at a round trip of about 286 cycles is 18 bursts in
 flight. The bias buffer holds 32 beats in bursts of up to 8, because the two engines
 on rows of one to four groups take up to half a row per cycle, and the 64 rows of
-an eight-beat buffer per round trip would hold them to one engine's rate. The bias
-bursts are among the 8 reads left outside the weight cap.
+an eight-beat buffer per round trip would hold them to one engine's rate. The decoder
+keeps at most 8 bias bursts in flight (``BIAS_MAX_BURSTS``), the reads left outside
+the weight cap.
 
 Every bank of each operand half has one copy per engine, and each engine's array
 reads its own copy through its own read port. The loader writes both copies of a
@@ -502,9 +503,9 @@ few in the DMA), one beat per cycle for both engines needs 18 bursts in flight, 
 the decoder keeps up to 24, which its 512-beat buffer holds. The DMA's weight port
 takes as many bursts as the master has reads (32), so the decoder's limit governs.
 The decoder cuts its own requests at 4 KB boundaries, which makes each request one
-burst on the bus and its limit of 24 a limit on bursts. A matrix that does not start
-on a page boundary has one short burst at the end of its first page, and after it
-the bursts are 16 beats again up to the last.
+burst on the bus and its limit of 24 a limit on bursts. A matrix whose start is not a
+multiple of 16 beats into its page, and that runs past the end of that page, has one
+short burst there, and after it the bursts are 16 beats again up to the last.
 
 The DMA counts reads and writes outstanding per tenant and per job slot. A job's
 completion waits until its slot's count is zero, so an error completion never
@@ -529,8 +530,8 @@ cycle before the reset's first edge, so a request taken at that edge is one of t
 it holds and is answered with them. This keeps the reset inputs off every path to a
 client's ready. The per-slot outstanding counts then fall to zero through the normal
 path, and the affected jobs end as they would after an SLVERR. For example, a
-weight port with 16 bursts of 16 beats in flight and a 64-beat request queued
-behind them answers 320 error beats in about 330 cycles.
+weight port with 24 bursts of 16 beats in flight and a 16-beat request queued
+behind them answers 400 error beats.
 
 Wide arithmetic
 ===============

@@ -53,7 +53,7 @@ against the last runs.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
-     - ``make pnr``
+     - ``make pnr-UNIT`` for each unit
 
 Synthesis
 =========
@@ -145,8 +145,7 @@ architecture, Row engines). The flop model of the wrapper returns the old word t
 so simulation without the define cannot show such a read. On the two-engine RTL the
 weight decoder at the proof size has 8 ``fakeregfile_64x64``, 4 ``fakeram7_256x256``
 and 2 ``fakeram7_64x256`` after synthesis (see Results), and ``syn/report`` counts the
-register-file macros with the fakeram macros. The full-size count of ``make synth`` is
-not yet measured.
+register-file macros with the fakeram macros.
 
 The config lists the four macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a
 halo of 2 um. Their views come in one corner only, so the same macro timing is used at
@@ -194,7 +193,7 @@ is the arithmetic of one row per cycle and the 512-bit data paths and queues of 
 clients. Those two units are laid out from blocks. With two engines the weight decoder
 maps to 48,996 cells at the proof size, and it is laid out from blocks too.
 
-Detailed routing of a unit below 15,000 cells took 22 to 40 minutes here with three
+Detailed routing of a unit below 15,000 cells took 22 to 46 minutes here with three
 threads and 4.4 to 10.1 GB of memory (see Results). On the one-engine RTL the job
 fetcher and the weight decoder took 13.5 GB and 14.4 GB, so a unit of that size is run
 with nothing else large beside it.
@@ -416,7 +415,7 @@ buffers are those the flow adds after synthesis, and for a unit routed twice als
 added on the routed wires (see Constraints and the port timing model). Two units ran at
 a time, each with three threads.
 
-.. list-table:: Layout at the proof size, ``make pnr``
+.. list-table:: Layout at the proof size, ``make pnr-UNIT``
    :header-rows: 1
    :widths: 10 12 7 16 12 12 13 10 8
 
@@ -539,9 +538,7 @@ buffer to a bias RAM's ``wd_in``) +2.0 ps where its own read gives +5.2 ps, with
 cell delay about 3% smaller and the same wire delays, and with the corners defined in
 the other order BC agrees and WC is off. ``syn/report --pnr`` reads per corner, so the
 table's figures are per corner. The flow's own final report reads once, so its BC
-figures are not used. The hold step read once too when the weight decoder was laid out,
-so its repair there worked from -9.8 ps at BC where the per-corner figure of the same
-routed unit is -6.8 ps. It reads per corner now.
+figures are not used. The hold repair on the routed wires reads per corner as well.
 
 Weight decoder from blocks
 --------------------------

@@ -157,8 +157,9 @@ covers (listed as a known issue).
 
 Every top-level test also checks the weight decoder's read limits on the bus: at most
 384 weight beats (24 bursts of 16) requested and not yet returned, and bias bursts of
-at most 8 beats. The beats are counted rather than the bursts because the DMA unit may
-split a burst at a page.
+at most 8 beats. It counts beats, not bursts, so more short bursts than the decoder's
+limits of 24 weight and 8 bias bursts would pass here. Only the weight decoder's unit
+bench counts the bursts, at the decoder's own ports (listed as a known issue).
 
 A cycle watchdog (5,000,000 cycles, ``+watchdog=N``) ends a hung test as a failure, and
 ``+seed=N`` sets the seed of every random choice. The memory model, the register port
@@ -261,7 +262,7 @@ elaborations share the cores.
 ``make ci`` runs ``make lint`` and ``make elab`` side by side, then ``make formal-ci``
 beside ``make coverage`` (niced, one test per core) followed by ``make mutants`` (niced,
 with the proofs at the pnr size), and fails if any of them fails. The proofs run one at
-a time on two cores and half as many as there are cores on more. The
+a time on up to three cores, and on four or more as many at a time as half the cores. The
 requirements aim at half an hour, and the CI machine allows 90 minutes on two cores.
 
 ``make coverage`` is the ``make test`` suite built once with coverage, so in CI the
@@ -1147,9 +1148,8 @@ m93 are proved equivalent by eqy at both sizes (a wider select cut back to the d
 width, or a loop's extra iteration writing outside its vector), and m101 survives
 ``job_fetch_pnr``. Its fault loads the first half of a layer descriptor in cycles without
 a valid beat, which changes the descriptor only while ``launch_valid`` is low. It is
-neither killed nor proved, and is listed as a known issue. The table now holds 87 rows
-(44 control, 43 datapath), with m18 and m34 left because their lines are gone and
-replaced by m79 and m80.
+neither killed nor proved, and is listed as a known issue. m18 and m34 have left the
+table because their lines are gone, and m79 and m80 replace them.
 
 Each test first runs once on an unmutated copy, and a row whose test fails there is
 skipped. The run fails on a survivor that is neither proved nor waived, on a row that
@@ -1167,7 +1167,8 @@ Table rules
 control logic and half in the datapath, and picks each line's fault from a fixed list of
 operators in order of preference (comparisons, logical and bitwise operators, plus and
 minus, single-bit constants and negation). The table is committed before any run of its
-rows, and later draws only add rows. It holds two sets of 30. The first set names each unit's own unit
+rows, and later draws only add rows. It holds two sets of 30 and the third set of 20
+above. The first set names each unit's own unit
 test as the killer, and the second set (``draw --second``) draws over the files the
 first left out, treats the shared step queue as a unit, and names a top-level test at
 the pnr size. A row's killer was set by hand before the run where another test reaches
@@ -1202,7 +1203,8 @@ Rows that do not build
 We take slang as the judge of whether a mutant builds, because it is the front end of
 ``make lint``, ``make elab`` and synthesis. The runner's Verilator build runs with
 ``-Wno-fatal``, so it accepts a constant index outside its array and gives it a meaning
-of its own. Five rows left for this reason. Each was applied to a copy, and the commands
+of its own. Five rows of the first two sets left for this reason (below), and three
+of the third set (m86, m87 and m92, above). Each of the five was applied to a copy, and the commands
 of ``make lint`` and ``make elab`` were run on it at both sizes, with Verilator's front
 end under the runner's flags beside them.
 

@@ -43,8 +43,8 @@ initial begin
 end
 
 // Read limits of the weight decoder, by the architecture: at most 24 weight bursts of 16
-// beats in flight, and bias bursts of at most 8 beats. The DMA may split a burst at a page,
-// so the weight limit is checked on the beats outstanding.
+// beats in flight, and bias bursts of at most 8 beats. The weight limit is checked on the
+// beats outstanding.
 localparam int WEIGHT_READ_ID = 1;
 localparam int BIAS_READ_ID = 2;
 localparam int WEIGHT_BEATS_IN_FLIGHT = 24 * 16;
