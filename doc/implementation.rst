@@ -12,13 +12,9 @@ Neither runs in CI, and the flow itself is not part of the repository.
 A figure below names the make target that measured it and says when it is not from the
 current RTL.
 
-Two changes since release 1.0 move what is laid out. The second row engine changed
-the RTL of nine units (host_if, job_fetch, sched, wdec, opbuf, mac, act, cell and
-state), and the minimum port delays of the constraints were corrected (see Constraints
-and the port timing model). A layout figure below is from a run on the current RTL and
-constraints unless its table says otherwise. The full-size synthesis ran on the
-two-engine RTL before the DMA's weight port and the decoder's request sizing last
-changed.
+A layout figure below is from a run on the current RTL and constraints unless its table
+says otherwise. The full-size synthesis figures are from the two-engine RTL before the
+last changes to the DMA's weight port and the decoder's request sizing.
 
 Status
 ======
@@ -238,8 +234,9 @@ against the ideal clock. The SDC picks the clock pin of one of the unit's flops 
 first by name) and gives it to every ``set_input_delay`` and ``set_output_delay`` as
 ``-reference_pin``. Before CTS that pin has no latency and the model is the usual one.
 Note that the skew of the tree between that flop and the others then shows up in the
-port slack. In the weight decoder, one heavily loaded leaf buffer put the beat registers
-about 120 ps after the reference flop at WC, and its hold buffers cover that.
+port slack. In the weight decoder's layout on the one-engine RTL, one heavily loaded
+leaf buffer put the beat registers about 120 ps after the reference flop at WC, and its
+hold buffers covered that.
 After CTS the launch of every input and the capture of every output move with the
 insertion delay of the unit's tree at each corner, because in the chip the flops of the
 neighbouring units that drive and take these ports hang on the same balanced tree.
@@ -254,8 +251,9 @@ hold against zero. The resizer's default cap on hold buffers (20% of the instanc
 kept.
 
 Hold is repaired once more on the routed wires. The clock tree as routed reaches the RAM
-macros later than the estimate had it, and the first routings of the job fetcher and the
-weight decoder left RAM data pins 11.5 ps and 6.8 ps short at BC (in the weight decoder a
+macros later than the estimate had it. On the one-engine RTL the routings of the job
+fetcher and the weight decoder without this step left RAM data pins 11.5 ps and 6.8 ps
+short at BC (in the weight decoder a
 flop feeding ``wd_in`` of a bias RAM, whose clock arrived 38.5 ps late against a library
 hold time of 50 ps). ``syn/route_hold.tcl`` therefore runs on the routed unit at the
 start of the fill cell step. It extracts the unit, reads the extracted parasitics and
@@ -278,7 +276,8 @@ A unit whose second routing moves the clock shows it there, and the sign-off che
 hold at both corners catches what it costs. On the flow's small test design with a
 raised margin, the second routing kept hold at the repaired value (35.1 ps after a
 repair to 35.0 ps), with 0.04 um of clock wire changed on 3 of 6 clock nets. In the
-weight decoder it changed 0.18 um of wire on 16 of 362 clock nets, and hold on the
+weight decoder's layout on the one-engine RTL it changed 0.18 um of wire on 16 of 362
+clock nets, and hold on the
 routed wires went from +10.0 ps after the repair to +2.0 ps after the second routing
 (with BC read as described under Results), against +5.2 ps at sign-off.
 
@@ -396,14 +395,14 @@ corners. An abstract written before the block's clock tree would carry the clock
 every flop on its clock port (643 fF on the lane), so only one written after routing is
 fit for a parent's clock tree.
 
-Every client ``req_ready`` of the DMA unit comes from registers only. It used to follow
-the memory-side reset within the cycle, so that no request was taken at the first edge
-of the reset. In the parent's placement that path ran from the ``rst_n`` and
-``axi_rst_n`` inputs through the flush logic and the write port block to the client
-outputs, and took 1,161 ps against the 1,000 ps that the input and output delays leave
-(``cpl_wr.req_ready`` 160.7 ps short at WC, 103.6 ps after repair). A request taken at
-the first edge is now answered as a bus error with the others from before the reset
-(Besra-NPU interface, Memory-side reset).
+Every client ``req_ready`` of the DMA unit comes from registers only. A ready that
+followed the memory-side reset within the cycle, so that no request was taken at the
+reset's first edge, would run from the ``rst_n`` and ``axi_rst_n`` inputs through the
+flush logic and the write port block to the client outputs. In the parent's placement
+that path took 1,161 ps against the 1,000 ps that the input and output delays leave
+(``cpl_wr.req_ready`` 160.7 ps short at WC). A request taken at the first edge is
+therefore answered as a bus error with the others from before the reset (Besra-NPU
+interface, Memory-side reset).
 
 Results
 =======
