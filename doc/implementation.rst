@@ -39,11 +39,11 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, dma_wfeed
-       and dma_wrport routed with every check met, with a worst setup WNS of
-       +711.8 ps (host_if, WC), a worst hold WNS of +13.7 ps (contain, BC), and no
-       router DRC violation or unrouted net. sched, job_fetch, cell, wdec_unpack,
-       wdec_queue, wdec, act_lane, act and dma not yet laid out on them (see
+     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, act_lane,
+       dma_wfeed and dma_wrport routed with every check met, with a worst setup
+       WNS of +354.4 ps (act_lane, WC), a worst hold WNS of +13.7 ps (contain,
+       BC), and no router DRC violation or unrouted net. sched, job_fetch, cell,
+       wdec_unpack, wdec_queue, wdec, act and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -472,6 +472,15 @@ a time, each with three threads.
      - 2,685, 38%
      -
      - 45 min, 6.8 GB
+   * - act_lane
+     - 24,739, 0
+     - 156
+     - routed, every check met
+     - +354.4 / +1,065.9
+     - +98.8 / +24.7
+     - 2,926, 36%
+     -
+     - 29 min, 7.2 GB
    * - dma_wfeed
      - 19,113, 0
      - 1,744
@@ -491,15 +500,15 @@ a time, each with three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act_lane, act and dma
-have not been laid out on the current RTL and constraints. A layout of the DMA unit or
-of the weight decoder's parent needs the machine to itself (the DMA's fill step took
-22.6 GB of 23.5 GB on the one-engine RTL). The last layouts of sched, job_fetch, cell,
-wdec, act_lane, act and dma were on the one-engine RTL with the earlier minimum delays
-(100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold twice where two
-units meet), so the table below records them and signs off nothing of the current block.
-Each was routed with every check met by its own ``make pnr-UNIT``, and ``make pnr`` has
-never run as one.
+The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act and dma have not
+been laid out on the current RTL and constraints. A layout of the DMA unit or of the
+weight decoder's parent needs the machine to itself (the DMA's fill step took 22.6 GB of
+23.5 GB on the one-engine RTL). The last layouts of sched, job_fetch, cell, wdec, act
+and dma were on the one-engine RTL with the earlier minimum delays (100 ps on inputs and
+-50 ps on outputs, which credited 50 ps of hold twice where two units meet), so the
+table below records them and signs off nothing of the current block. Each was routed
+with every check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run as
+one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -519,9 +528,6 @@ never run as one.
    * - wdec
      - +221.5 / +977.2
      - +67.5 / +5.2
-   * - act_lane
-     - +354.4 / +1,065.9
-     - +93.8 / +19.7
    * - act
      - +786.3 / +1,354.8
      - +95.5 / +22.9
