@@ -113,6 +113,12 @@ ifeq ($(BNP_UNIT),sched)
 export CORE_UTILIZATION = 27
 endif
 
+# The activation unit's row inputs land beside its lanes, and their input and hold
+# buffers need more rows between a lane and the die edge than a 2 um halo leaves.
+ifeq ($(BNP_UNIT),act)
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # The write port's RAMs go in two columns at the die sides with their pins facing
 # the cells in the middle, because the macro placer left their pin edges in
 # congestion that global routing could not clear.
