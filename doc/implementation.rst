@@ -39,10 +39,10 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, act_lane,
-       dma_wfeed and dma_wrport routed with every check met, with a worst setup
-       WNS of +354.4 ps (act_lane, WC), a worst hold WNS of +13.7 ps (contain,
-       BC), and no router DRC violation or unrouted net. sched, job_fetch, cell,
+     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
+       act_lane, dma_wfeed and dma_wrport routed with every check met, with a
+       worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of +11.2 ps
+       (sched, BC), and no router DRC violation or unrouted net. job_fetch, cell,
        wdec_unpack, wdec_queue, wdec, act and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
@@ -472,6 +472,15 @@ a time, each with three threads.
      - 2,685, 38%
      -
      - 45 min, 6.8 GB
+   * - sched
+     - 25,944, 0
+     - 9,262
+     - routed, every check met
+     - +333.3 / +684.5
+     - +54.3 / +11.2
+     - 3,563, 30%
+     -
+     - 120 min, 10.9 GB
    * - act_lane
      - 24,739, 0
      - 156
@@ -500,15 +509,14 @@ a time, each with three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units sched, job_fetch, cell, wdec_unpack, wdec_queue, wdec, act and dma have not
-been laid out on the current RTL and constraints. A layout of the DMA unit or of the
-weight decoder's parent needs the machine to itself (the DMA's fill step took 22.6 GB of
-23.5 GB on the one-engine RTL). The last layouts of sched, job_fetch, cell, wdec, act
-and dma were on the one-engine RTL with the earlier minimum delays (100 ps on inputs and
--50 ps on outputs, which credited 50 ps of hold twice where two units meet), so the
-table below records them and signs off nothing of the current block. Each was routed
-with every check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run as
-one.
+The units job_fetch, cell, wdec_unpack, wdec_queue, wdec, act and dma have not been laid
+out on the current RTL and constraints. A layout of the DMA unit or of the weight
+decoder's parent needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5
+GB on the one-engine RTL). The last layouts of job_fetch, cell, wdec, act and dma were
+on the one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on
+outputs, which credited 50 ps of hold twice where two units meet), so the table below
+records them and signs off nothing of the current block. Each was routed with every
+check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -516,9 +524,6 @@ one.
    * - unit
      - setup WNS, WC / BC (ps)
      - hold WNS, WC / BC (ps)
-   * - sched
-     - +243.0 / +657.3
-     - +57.0 / +11.1
    * - job_fetch
      - +1,046.9 / +1,341.4
      - +56.5 / +5.2
