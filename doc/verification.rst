@@ -1528,7 +1528,7 @@ only for 64-byte alignment (Besra-NPU interface, Memory formats). The other rate
 start the weights, biases and regions on 4 KB boundaries, and ``rate_ref_int8_offset``
 starts every buffer, rings and descriptors included, 704 bytes (11 beats) past one. No
 other offset is run. At 400 cycles of read latency, outside the targets' conditions,
-``rate_ref_int8`` takes 42,840 cycles a step and ``rate_ref_int8_offset`` 43,452,
+``rate_ref_int8`` takes 42,840 cycles a step and ``rate_ref_int8_offset`` 42,863,
 both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
 
 .. list-table::
