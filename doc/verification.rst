@@ -868,12 +868,12 @@ ties the step queue entries and the unpacker's registers to each engine's checke
 state, and ``row_count_wdec_walk0`` and ``row_count_wdec_walk1`` each walk every group
 still inside one engine's queue (the three output places, the bank read, the eight bank
 words and the check stage) back to where the unpacker stands. The rules and state tasks
-prove at k = 1 (21 s and 48 s), but neither walk task closed within ``FORMAL_LIMIT``,
+prove at k = 1 (30 s and 114 s in the timed CI run), but neither walk task closed within ``FORMAL_LIMIT``,
 and a single induction over all the invariants ran past 20 minutes with bitwuzla and
 10 with yices. The decoder half, and with it the end-to-end row count, is therefore
 not proved for two engines, and both walk tasks are listed as known issues. The bounded
 task ``row_count_wdec_bmc`` asserts the rules and every invariant from reset and finds
-no counterexample within 10 cycles (346 s), which is no proof. The decoder's rules run
+no counterexample within 10 cycles (733 s in the timed CI run), which is no proof. The decoder's rules run
 as SVA in every simulation.
 
 The group queue of one engine is proved on its own in ``dv/formal/wdec_queue`` at a
@@ -925,10 +925,8 @@ The scheduler proofs write their traces to VCD through Yosys ``sim`` from the wi
 file (``vcd_sim``), because the solver's own VCD dump took over ten minutes per cover
 trace of that harness.
 
-The times below are from the proofs of the last timed ``make ci`` run, one task at a
-time beside the coverage run, on two cores. That run was on the RTL of one row engine,
-before the proofs of the second engine existed, so the table lacks their tasks and
-the row count tasks name the earlier harness.
+The times below are from the proofs of the timed ``make ci`` run in Results, one task
+at a time on one of two cores, beside the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -936,66 +934,126 @@ the row count tasks name the earlier harness.
    * - task
      - result
      - time (s)
-   * - ``sched_board_prove``
-     - proved, k = 12
-     - 10
-   * - ``sched_board_cover``
-     - all three covers reached
-     - 70
-   * - ``sched_wait_prove``
-     - proved, k = 14
-     - 23
-   * - ``sched_wait_cover``
-     - all covers reached
-     - 39
    * - ``dma_window_prove``
      - proved, k = 4
-     - 155
+     - 159
    * - ``dma_window_cover``
-     - both covers reached (steps 6 and 8)
-     - 9
-   * - ``row_count_wdec``
-     - proved, k = 1
-     - 38
-   * - ``row_count_wdec_cover``
-     - both covers reached (steps 9 and 16)
-     - 48
-   * - ``row_count_mac``
-     - proved, k = 1
-     - 9
-   * - ``row_count_mac_queue``
-     - proved, k = 1
-     - 11
-   * - ``row_count_mac_slots``
-     - proved, k = 1
-     - 153
-   * - ``row_count_mac_final``
-     - proved, k = 1
+     - 2 covers reached
+     - 14
+   * - ``engine_order_merge``
+     - proved, k = 2
+     - 189
+   * - ``engine_order_merge_cover``
+     - 5 covers reached
+     - 6
+   * - ``engine_order_deal``
+     - proved, k = 2
      - 10
-   * - ``row_count_mac_runs``
-     - proved, k = 1
-     - 10
-   * - ``row_count_mac_row_chain``
-     - proved, k = 1
-     - 203
-   * - ``row_count_mac_group_chain``
-     - proved, k = 1
-     - 118
-   * - ``row_count_mac_stages``
-     - proved, k = 1
-     - 10
-   * - ``row_count_mac_pipe``
-     - proved, k = 1
+   * - ``engine_order_deal_cover``
+     - 6 covers reached
      - 8
-   * - ``row_count_mac_cover``
-     - both covers reached (steps 10 and 13)
-     - 29
    * - ``host_windows_prove``
      - proved, k = 4
-     - 27
+     - 17
    * - ``host_windows_cover``
-     - all four covers reached (step 5)
-     - 12
+     - 4 covers reached
+     - 19
+   * - ``row_count_wdec``
+     - proved, k = 1
+     - 30
+   * - ``row_count_wdec_walk0``
+     - time-out at 300 s, listed as a known issue
+     - 300
+   * - ``row_count_wdec_walk1``
+     - time-out at 300 s, listed as a known issue
+     - 301
+   * - ``row_count_wdec_state``
+     - proved, k = 1
+     - 114
+   * - ``row_count_mac``
+     - proved, k = 1
+     - 15
+   * - ``row_count_mac_queue``
+     - proved, k = 1
+     - 18
+   * - ``row_count_mac_slots``
+     - proved, k = 1
+     - 258
+   * - ``row_count_mac_final``
+     - proved, k = 1
+     - 19
+   * - ``row_count_mac_runs``
+     - proved, k = 1
+     - 19
+   * - ``row_count_mac_row_chain``
+     - proved, k = 1
+     - 346
+   * - ``row_count_mac_group_chain``
+     - proved, k = 1
+     - 177
+   * - ``row_count_mac_stages``
+     - proved, k = 1
+     - 20
+   * - ``row_count_mac_pipe``
+     - proved, k = 1
+     - 19
+   * - ``row_count_mac_engine1``
+     - proved, k = 1
+     - 21
+   * - ``row_count_mac_engine1_queue``
+     - proved, k = 1
+     - 27
+   * - ``row_count_mac_engine1_slots``
+     - proved, k = 1
+     - 212
+   * - ``row_count_mac_engine1_final``
+     - proved, k = 1
+     - 17
+   * - ``row_count_mac_engine1_runs``
+     - proved, k = 1
+     - 17
+   * - ``row_count_mac_engine1_row_chain``
+     - proved, k = 1
+     - 339
+   * - ``row_count_mac_engine1_group_chain``
+     - proved, k = 1
+     - 233
+   * - ``row_count_mac_engine1_stages``
+     - proved, k = 1
+     - 20
+   * - ``row_count_mac_engine1_pipe``
+     - proved, k = 1
+     - 17
+   * - ``row_count_wdec_bmc``
+     - no counterexample within depth 10 (bounded, no proof)
+     - 733
+   * - ``row_count_wdec_cover``
+     - 4 covers reached
+     - 88
+   * - ``row_count_mac_cover``
+     - 2 covers reached
+     - 61
+   * - ``row_count_mac_engine1_cover``
+     - 3 covers reached
+     - 85
+   * - ``sched_board_prove``
+     - proved, k = 12
+     - 23
+   * - ``sched_board_cover``
+     - 5 covers reached
+     - 95
+   * - ``sched_wait_prove``
+     - proved, k = 14
+     - 53
+   * - ``sched_wait_cover``
+     - 5 covers reached
+     - 74
+   * - ``wdec_queue_prove``
+     - proved, k = 2
+     - 106
+   * - ``wdec_queue_cover``
+     - 4 covers reached
+     - 3
 
 Coverage
 ========
