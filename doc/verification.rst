@@ -1108,16 +1108,17 @@ most four one-beat records are in flight against the DMA unit's queues.
 
 Three ``default`` arms that the state encodings cannot reach are excluded with
 ``coverage_off``, each with its reason in the RTL (in the job fetcher, the weight request
-issuer and the weight unpacker). The nine branches not hit are listed in
+issuer and the weight unpacker). The eleven branches not hit are listed in
 ``dv/known_issues.txt`` with their reasons. Six are early returns of functions, which
 Verilator 5.052 never counts. One is the activation function's clamp for an input that
-its users saturate away, one the saturation of the wait monitor's charge sum, and one
+its users saturate away, one the saturation of the wait monitor's charge sum, one the
+state writer's pre-seal path, one the clamp of the loader's prefetch count, and one
 the accumulator saturation of the MAC array. Because of the last one, the data cannot
 tell whether the suite saturates an accumulator.
 
-The figures below are from the coverage run of the timed ``make ci`` in Results, which
-was on the RTL of one row engine. ``make coverage`` has not run on the two-engine RTL
-yet.
+The figures below are from the coverage run of the timed ``make ci`` in Results, on the
+current RTL. The three opbuf lines not hit are guards of the loader's prefetch count that
+no legal step reaches, listed with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -1128,17 +1129,17 @@ yet.
      - branches hit
      - branches (%)
    * - host_if
-     - 172 / 172
+     - 174 / 174
      - 100.0
      - 162 / 162
      - 100.0
    * - job_fetch
-     - 320 / 320
+     - 328 / 328
      - 100.0
      - 164 / 166
      - 98.8
    * - sched
-     - 224 / 224
+     - 228 / 228
      - 100.0
      - 107 / 112
      - 95.5
@@ -1148,35 +1149,35 @@ yet.
      - 172 / 172
      - 100.0
    * - wdec
-     - 221 / 221
+     - 298 / 298
      - 100.0
-     - 134 / 134
+     - 170 / 170
      - 100.0
    * - opbuf
-     - 85 / 85
-     - 100.0
-     - 64 / 64
-     - 100.0
+     - 95 / 97
+     - 97.9
+     - 71 / 72
+     - 98.6
    * - mac
      - 75 / 75
      - 100.0
      - 45 / 46
      - 97.8
    * - act
-     - 384 / 384
+     - 386 / 386
      - 100.0
      - 101 / 102
      - 99.0
    * - cell
-     - 94 / 94
+     - 95 / 95
      - 100.0
-     - 76 / 76
+     - 78 / 78
      - 100.0
    * - state
-     - 158 / 158
+     - 171 / 171
      - 100.0
-     - 160 / 160
-     - 100.0
+     - 191 / 192
+     - 99.5
    * - contain
      - 83 / 83
      - 100.0
@@ -1517,8 +1518,8 @@ The step rates of the two engines are in one table. Each test runs steps of two 
 back to back at full size, 256 cycles of latency and no back-pressure, and prints the
 figure per step, the step's charge and its read beats (the table of top-level tests
 gives how they are timed). The bound of the last three is 5% above the larger of the
-charge and the read beats (Besra-NPU interface, Limits). Every row is from a
-``make test`` run on the current RTL, with the group queues in register-file macros
+charge and the read beats (Besra-NPU interface, Limits). Every row is from the
+test suite of the timed ``make ci`` run on the current RTL, with the group queues in register-file macros
 and the loader's prefetch limit for short rows (Besra-NPU architecture, Row engines
 and Operand-half allocation).
 
@@ -1599,16 +1600,16 @@ both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
      - measured by
    * - reference projected-LSTM layer-step, full size, 64 streams, doorbell to
        interrupt, 256-cycle latency, 30% random back-pressure
-     - 60,136 cycles, bit-exact
+     - 59,792 cycles, bit-exact
      - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
        random backpressure (Requirements, Use cases)
      - ``make test-ref_step``
    * - the same, against the target of two engines
-     - 60,056 cycles, bit-exact
+     - 59,907 cycles, bit-exact
      - at most 64,000 cycles, bit-exact (Besra-NPU interface, Limits)
      - ``make test-ref_step_latency``
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
-     - 58,788 cycles per step from the doorbell to the last interrupt, 21,924 more than
+     - 58,730 cycles per step from the doorbell to the last interrupt, 21,866 more than
        the charge of 36,864, so 512 live streams (4,000 steps a second) take 235 M of
        the 400 M cycles. The test checks each step's share against the 80,000-cycle
        limit of one step.
@@ -1625,13 +1626,11 @@ both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
      - ``make test-ref_step``
    * - reads and writes outstanding at 250 to 300 cycles of latency, and the read port
        at 256 cycles, DMA unit test, pnr size
-     - 32 reads (16 of them weight reads) and 16 writes reached and never exceeded.
-       With four read clients backlogged with 16-beat reads and no back-pressure, R
-       carried a beat in 4,000 of 4,000 cycles after warm-up at 256 cycles of latency and
-       again at 250 to 260, against the test's floor of 99%. The weight stream alone
-       (16 reads) gave 91.75% at 256 cycles and 32 reads gave 79.40% at 600 cycles, in
-       runs made to show that the check fails. One beat per cycle each way is checked
-       at 1 to 4 cycles. The DMA unit has not changed since.
+     - 32 reads (32 of them weight reads at the weight port's own peak) and 16 writes
+       reached and never exceeded. With four read clients backlogged with 16-beat reads
+       and no back-pressure, R carried a beat in 4,000 of 4,000 cycles after warm-up at
+       256 cycles of latency and again at 250 to 260, against the test's floor of 99%.
+       One beat per cycle each way is checked at 1 to 4 cycles.
      - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
        full at up to 256 cycles of latency (Requirements, Sizing)
      - ``make test-dma_pnr``
@@ -1802,13 +1801,12 @@ Tests, proofs and CI
      - passed
      - each tested (Requirements, Verification)
      - ``make test-corner``, ``make test-reset_writes``
-   * - ``make test`` suite, 25 unit and 47 top-level tests
-     - 72 passed and none failed on the current two-engine RTL, ``accuracy``
-       included. ``merge_stall`` saw 12 waits of an engine at the merge for a column
-       that the other engine owed while it took groups, 4 of them across a step
-       boundary, the longest 99 cycles. The instrumented build that ``make ci`` runs
-       has not run the suite on two engines. On the one-engine RTL the suite of 58
-       tests passed whole there.
+   * - ``make test`` suite, 25 unit and 48 top-level tests
+     - 73 passed and none failed in the coverage build of the timed ``make ci`` run on
+       the current RTL, ``accuracy`` included. ``merge_stall`` saw 11 waits of an
+       engine at the merge for a column that the other engine owed while it took
+       groups, 8 of them on a unit of an older step (across a step boundary), the
+       longest 63 cycles.
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make test``
