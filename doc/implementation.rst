@@ -40,10 +40,10 @@ against the last runs.
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
      - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
-       act_lane, dma_wfeed and dma_wrport routed with every check met, with a
+       act_lane, act, dma_wfeed and dma_wrport routed with every check met, with a
        worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of +11.2 ps
        (sched, BC), and no router DRC violation or unrouted net. job_fetch, cell,
-       wdec_unpack, wdec_queue, wdec, act and dma not yet laid out on them (see
+       wdec_unpack, wdec_queue, wdec and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -349,8 +349,10 @@ every run here comes from one config with two corners.
 A block routes on M2 to M5, and its power grid (``syn/pdn_block.tcl``) comes up on M5
 stripes. The parent's grid (``syn/pdn_parent.tcl``) runs M6 straps across the blocks
 and connects them to those stripes. The flow's macro placer places the lanes of act
-with the same 2 um halo as the RAM macros, and that die is sized at 35% utilization
-with the blocks counted at their full area.
+with a 10 um halo, and that die is sized at 35% utilization with the blocks counted at
+their full area. With the 2 um halo of the RAM macros a lane sat 2 um below the die
+edge where the row inputs come in, and the input and hold buffers of those inputs
+found no free rows in that strip.
 
 The DMA unit's blocks are placed by hand (``syn/dma_macros.tcl``). The macro placer had
 put them in three corners of the die, one write port with its bottom edge against the
@@ -490,6 +492,15 @@ a time, each with three threads.
      - 2,926, 36%
      -
      - 29 min, 7.2 GB
+   * - act
+     - 6,437, 188
+     - 1,028
+     - routed, every check met
+     - +796.2 / +1,304.4
+     - +67.9 / +29.8
+     - 19,210, 36%
+     - 2 bnp_act_lane of 94.73 x 94.73 um
+     - 49 min, 13.3 GB
    * - dma_wfeed
      - 19,113, 0
      - 1,744
@@ -509,14 +520,14 @@ a time, each with three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units job_fetch, cell, wdec_unpack, wdec_queue, wdec, act and dma have not been laid
-out on the current RTL and constraints. A layout of the DMA unit or of the weight
-decoder's parent needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5
-GB on the one-engine RTL). The last layouts of job_fetch, cell, wdec, act and dma were
-on the one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on
-outputs, which credited 50 ps of hold twice where two units meet), so the table below
-records them and signs off nothing of the current block. Each was routed with every
-check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
+The units job_fetch, cell, wdec_unpack, wdec_queue, wdec and dma have not been laid out
+on the current RTL and constraints. A layout of the DMA unit or of the weight decoder's
+parent needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the
+one-engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the one-
+engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
+which credited 50 ps of hold twice where two units meet), so the table below records
+them and signs off nothing of the current block. Each was routed with every check met by
+its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -533,9 +544,6 @@ check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
    * - wdec
      - +221.5 / +977.2
      - +67.5 / +5.2
-   * - act
-     - +786.3 / +1,354.8
-     - +95.5 / +22.9
    * - dma
      - +170.1 / +660.1
      - +60.3 / +11.2
