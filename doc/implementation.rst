@@ -390,8 +390,9 @@ differ from those in the parent's netlist.
 
 ``act`` is routed on the abstracts of its two routed lanes with every check met (see
 Results). Its clock tree is balanced to the lanes' own insertion delay, which the lane's timing
-model carries on its clock pin, so the parent's tree reaches a lane's clock pin at 139 ps
-and the parent's own flops at up to 354 ps (the skew report of the final stage). The
+model carries on its clock pin, so in the layout on the one-engine RTL the parent's tree
+reached a lane's clock pin at 139 ps and the parent's own flops at up to 354 ps (the
+skew report of the final stage). The
 paths between the parent and the lanes are timed through the lanes' models at both
 corners. An abstract written before the block's clock tree would carry the clock pin of
 every flop on its clock port (643 fF on the lane), so only one written after routing is
