@@ -1496,10 +1496,9 @@ compiled in full. Top-level tests go first, one unmutated run at a time so that 
 later ones take the design's files from the cache, and then the rows of the slowest
 tests first.
 
-In the last timed run of ``make ci`` on two cores, from a fresh clone with an empty
-cache, the whole table took 1,199 s. All 67 rows passed (61 killed, 5 proved equivalent
-and 1 waived). That run was on the one-engine RTL, and the table has not run on the
-two-engine RTL.
+In the timed run of ``make ci`` on two cores in Results, from a fresh clone with an
+empty cache, the whole table took 2,918 s on the current RTL. All 87 rows ran: 77
+killed, 8 proved equivalent, 1 waived and m101 listed as a known issue.
 
 Results
 =======
@@ -1887,14 +1886,12 @@ Tests, proofs and CI
        sign-off)
      - ``make gate``, ``make gate-rtl``
    * - CI time
-     - 2,754 s (46 minutes). ``.ci/run`` passed on a fresh clone with an empty HOME and
-       an empty compiler cache, on two cores while a layout run used the others. Lint
-       and elaboration took under a minute. The coverage run took 1,501 s with the
-       proofs beside it (14 proved, 6 covers reached), and the mutation table 1,199 s.
-       This was the one-engine RTL. On the two-engine RTL a run on two cores of a
-       machine busy with other jobs reached the mutation table after about 53 minutes
-       (the top-level coverage builds took 1,124 s and 648 s) and was not timed to its
-       end, so the whole is estimated at 75 to 85 minutes.
+     - 8,070 s (134.5 minutes), passed. ``.ci/run`` ran on a fresh clone with an empty
+       HOME and an empty compiler cache, on two cores (``taskset -c 0,1``) while two
+       layout flows used the other cores. Lint and elaboration took 3 minutes, the
+       proofs 75 minutes on one core, the coverage suite ended at 86 minutes with the
+       proofs beside it, and the mutation table took 2,918 s after it. The run used
+       15,424 s of processor time, more than two cores give in 90 minutes. A miss.
      - about half an hour, with coverage, formal and mutants added to lint, test and
        elab (Requirements, Verification and sign-off), and at most 90 minutes on the
        two-core CI machine

@@ -120,9 +120,9 @@ the test suite of the timed `make ci` run on the current RTL.
 | `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
-| CI time on two cores | not measured to its end on the current RTL: started on two cores beside two layout flows, it was still in the coverage suite after 85 minutes (see known issues); the previous RTL passed CI in 53 minutes on the CI machine, and release 1.0 took 46 minutes on two cores | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| CI time on two cores | 134.5 minutes, passed, on two cores of this machine (taskset -c 0,1) beside two layout flows on the others: lint and elaboration 3 minutes, the proofs 75 minutes on one core, the coverage suite done at 86 minutes and the mutation table 49 minutes after it; 15,424 s of processor time in all, so two cores cannot finish within 90 minutes (see known issues) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 97.9% of lines or more and at least 95.5% of branches, 137 of 137 bins hit, in the timed `make ci` run on the current RTL | 90% of lines and branches, and the cover points | `make coverage` |
-| mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101) | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101), in the timed `make ci` run on the current RTL | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
@@ -135,6 +135,6 @@ failing tests, uncovered lines, weaknesses of the tests and proofs, missed targe
 departures from the requirements. The `CONFIG` register and `sw/include/bnp_regs.h` still
 give release 1.0, with minor release 0, and the release that carries the second row
 engine has not been named. The layout of the units that Besra-NPU implementation lists
-as not yet laid out, the full-size synthesis and the gate-level run of the netlist on the
-current RTL, coverage, the full-size tests of `make test-full`, the random regression and
-the CI time to its end have not been measured on the two-engine RTL.
+as not yet laid out, the full-size synthesis and the gate-level run of the netlist have
+not run on the current RTL, and the full-size tests of `make test-full` and the random
+regression not on the two-engine RTL.
