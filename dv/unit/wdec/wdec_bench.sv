@@ -513,17 +513,34 @@ module wdec_bench
     end
   endfunction
 
+  // Step of an address of the bench's memory map
+  function automatic int step_of(input longint unsigned addr);
+    return int'(addr >> 24) - 1;
+  endfunction
+
+  // Size of the request for an area from beat first on: the largest burst cut at the end
+  // of the area and at the end of the 4 KB page
+  function automatic int burst_at(input int sid, input int area, input int first, input int most);
+    longint unsigned addr = matrix_base(sid, area) + longint'(first) * BEAT_BYTES;
+    int page_left = PAGE_BEATS - int'((addr % PAGE_BYTES) / BEAT_BYTES);
+    int burst = st_beats[sid][area] - first;
+    if (burst > most) burst = most;
+    if (burst > page_left) burst = page_left;
+    return burst;
+  endfunction
+
   // Request check: every request continues its area and stays inside it. Its size is the
   // largest burst (16 beats, 8 for biases) cut at the end of the area and at the end of
   // the 4 KB page.
   task automatic check_request(input dma_req_t req, input bit bias_client);
     longint unsigned addr = longint'(req.addr);
-    int sid = int'(addr >> 24) - 1;
+    int sid = step_of(addr);
     int area = int'((addr >> 22) & 3);
     longint unsigned base;
     int first;
     int beats = int'(req.beats_m1) + 1;
     int page_left = PAGE_BEATS - int'((addr % PAGE_BYTES) / BEAT_BYTES);
+    int most = bias_client ? BIAS_MAX_BEATS : AXI_MAX_BEATS;
     int want;
     if (sid < 0 || sid >= steps_built || (area >= 2) != bias_client) begin
       fail($sformatf("request to unknown area %h", addr));
@@ -545,10 +562,8 @@ module wdec_bench
     if ((addr % PAGE_BYTES) + longint'(beats) * BEAT_BYTES > PAGE_BYTES) begin
       fail($sformatf("request of %0d beats at %h crosses a 4 KB page", beats, addr));
     end
-    want = bias_client ? BIAS_MAX_BEATS : AXI_MAX_BEATS;
-    if (st_beats[sid][area] - first < want) want = st_beats[sid][area] - first;
-    if (page_left < want) begin
-      want = page_left;
+    want = burst_at(sid, area, first, most);
+    if (want == page_left && page_left < most && page_left < st_beats[sid][area] - first) begin
       cut_requests[bias_client]++;
     end
     if (beats != want) begin
@@ -744,15 +759,6 @@ module wdec_bench
   int bias_held_run = 0;
   int cov_bias_held = 0;
 
-  function automatic int bias_burst_at(input int sid, input int area);
-    longint unsigned addr = matrix_base(sid, area) + longint'(st_asked[sid][area]) * BEAT_BYTES;
-    int page_left = PAGE_BEATS - int'((addr % PAGE_BYTES) / BEAT_BYTES);
-    int burst = st_beats[sid][area] - st_asked[sid][area];
-    if (burst > BIAS_MAX_BEATS) burst = BIAS_MAX_BEATS;
-    if (burst > page_left) burst = page_left;
-    return burst;
-  endfunction
-
   // Size of the bias burst the issuer must hold, 0 if none or if room is not certain
   function automatic int bias_held_burst();
     int used = 2;
@@ -765,12 +771,12 @@ module wdec_bench
       for (int area = 2; area < 4; area++) begin
         used += st_asked[sid][area];
         if (burst == 0 && st_asked[sid][area] < st_beats[sid][area]) begin
-          burst = bias_burst_at(sid, area);
+          burst = burst_at(sid, area, st_asked[sid][area], BIAS_MAX_BEATS);
         end
       end
     end
     for (int i = 0; i < u_bias_mem.outstanding(); i++) begin
-      if (!live.exists(int'(u_bias_mem.pending[i].addr >> 24) - 1)) begin
+      if (!live.exists(step_of(u_bias_mem.pending[i].addr))) begin
         used += u_bias_mem.pending[i].beats;
       end
     end
