@@ -40,10 +40,10 @@ against the last runs.
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
      - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
-       act_lane, act, dma_wfeed and dma_wrport routed with every check met, with a
-       worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of +11.2 ps
-       (sched, BC), and no router DRC violation or unrouted net. job_fetch, cell,
-       wdec_unpack, wdec_queue, wdec and dma not yet laid out on them (see
+       wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every check
+       met, with a worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of
+       +11.2 ps (sched, BC), and no router DRC violation or unrouted net.
+       job_fetch, cell, wdec_unpack, wdec and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -414,8 +414,8 @@ Every row of the first table was measured by ``make pnr-UNIT`` at 2,500 ps on th
 current RTL and constraints, with the ports timed against the clock at the unit's own
 flops. A unit is routed when every net is routed with no router DRC violation. The hold
 buffers are those the flow adds after synthesis, and for a unit routed twice also those
-added on the routed wires (see Constraints and the port timing model). Two units ran at
-a time, each with three threads.
+added on the routed wires (see Constraints and the port timing model). Two or three
+units ran at a time, each with three threads.
 
 .. list-table:: Layout at the proof size, ``make pnr-UNIT``
    :header-rows: 1
@@ -484,6 +484,15 @@ a time, each with three threads.
      - 3,563, 30%
      -
      - 120 min, 10.9 GB
+   * - wdec_queue
+     - 5,228, 188 and 2 after routing
+     - 367
+     - routed, every check met
+     - +606.0 / +1,162.0
+     - +77.8 / +11.3
+     - 1,568, 37%
+     - 4 fakeregfile_64x64 of 8.36 x 28.00 um
+     - 18 min, 3.0 GB
    * - act_lane
      - 24,739, 0
      - 156
@@ -521,14 +530,14 @@ a time, each with three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units job_fetch, cell, wdec_unpack, wdec_queue, wdec and dma have not been laid out
-on the current RTL and constraints. A layout of the DMA unit or of the weight decoder's
-parent needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the
-one-engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the one-
-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
-which credited 50 ps of hold twice where two units meet), so the table below records
-them and signs off nothing of the current block. Each was routed with every check met by
-its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
+The units job_fetch, cell, wdec_unpack, wdec and dma have not been laid out on the
+current RTL and constraints. A layout of the DMA unit or of the weight decoder's parent
+needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the one-
+engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the one-engine
+RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which
+credited 50 ps of hold twice where two units meet), so the table below records them and
+signs off nothing of the current block. Each was routed with every check met by its own
+``make pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
