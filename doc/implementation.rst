@@ -138,9 +138,7 @@ and 118 at the proof size (two), so the decoder has 20 register-file macros at f
 size and 8 when it is laid out on its own. The macro leaves a read of the entry
 written in the same cycle undefined, so the queues never do that (Besra-NPU
 architecture, Row engines). The flop model of the wrapper returns the old word there,
-so simulation without the define cannot show such a read. On the two-engine RTL the
-weight decoder at the proof size has 8 ``fakeregfile_64x64``, 4 ``fakeram7_256x256``
-and 2 ``fakeram7_64x256`` after synthesis (see Results), and ``syn/report`` counts the
+so simulation without the define cannot show such a read. ``syn/report`` counts the
 register-file macros with the fakeram macros.
 
 The config lists the four macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a
@@ -183,16 +181,16 @@ requantizers to their 16-bit inputs and read the output scale from the step queu
 tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
 The DMA unit has one window check for the five read clients (the weight stream first)
 and one for the two write clients, and each write port takes client beats through a
-two-beat intake queue. The activation unit (55,887 cells after synthesis with its lanes)
-and the DMA unit (82,744 with its blocks) still stay above 40,000, because what remains
-is the arithmetic of one row per cycle and the 512-bit data paths and queues of seven
-clients. Those two units are laid out from blocks. With two engines the weight decoder
-maps to 48,996 cells at the proof size, and it is laid out from blocks too.
+two-beat intake queue. The activation unit (55,915 cells after synthesis with its two
+lanes) and the DMA unit (83,543 with its three blocks) still stay above 40,000, because
+what remains is the arithmetic of one row per cycle and the 512-bit data paths and
+queues of seven clients, so both are laid out from blocks. Their counts add up the
+synthesis steps of ``make pnr-UNIT`` for the parent and for each block. The two-engine
+weight decoder is laid out from blocks too (see Weight decoder from blocks).
 
-Detailed routing of a unit below 15,000 cells took 22 to 46 minutes here with three
-threads and 4.4 to 10.1 GB of memory (see Results). On the one-engine RTL the job
-fetcher and the weight decoder took 13.5 GB and 14.4 GB, so a unit of that size is run
-with nothing else large beside it.
+Detailed routing times and memory are given for each unit in Results. On the one-engine
+RTL the job fetcher and the weight decoder took 13.5 GB and 14.4 GB, so a unit of that
+size is run with nothing else large beside it.
 
 Constraints and the port timing model
 -------------------------------------

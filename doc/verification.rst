@@ -242,10 +242,11 @@ Benches and unit tests are compiled with gcc at ``-O1``, where Verilator's defau
 own classes (the bench, the models and the test bodies, kept out of the design by
 ``dv/tb/tb_top.vlt``) are compiled apart from the design at ``-O0``, because the bodies
 are large coroutines that took seven times as long at ``-O1`` and spend their time
-waiting on the design. The design stays at ``-O1``. With coverage, this cut the
-processor time of the pnr bench build from 1,643 s to 379 s and of the full bench from
-1,544 s to 217 s. Keeping the bench classes apart costs run time, though: ``accuracy``
-ran in 98 s on the new pnr bench against 82 s on one built the old way. The scheduler's unit tests compile at ``-O0``, because Verilator turns the
+waiting on the design. The design stays at ``-O1``. On the one-engine RTL with
+coverage, this cut the processor time of the pnr bench build from 1,643 s to 379 s and
+of the full bench from 1,544 s to 217 s. Keeping the bench classes apart costs run time,
+though, and ``accuracy`` ran in 98 s on the new pnr bench against 82 s on one built the
+old way. The scheduler's unit tests compile at ``-O0``, because Verilator turns the
 scheduler's dependency board into one C++ function that gcc takes over ten minutes to
 optimize.
 
@@ -323,8 +324,10 @@ in ``make test-full``.
        before a 4 KB page end and are read at 100 to 120 cycles of latency, and the
        issuer must be seen holding a further burst for eight cycles while 8 are in
        flight. Three steps run without latency and must reach 1.95 groups per cycle
-       with neither engine starved: INT8, INT4 (with pairs cut across two beats) and a
-       dense INT4 LSTM.
+       with neither engine starved: INT8, INT4 and a dense INT4 LSTM. The INT4 step
+       has pairs cut across two beats only at full size (``wdec``, in ``make
+       test-full``). At the pnr size (``wdec_pnr``, in ``make test``) an INT4 beat
+       holds 12 groups, so no pair is cut there (listed as a known issue).
    * - ``opbuf``
      - the operand buffer with memory, two array models, two m_t writers and a
        scheduler model, including projected steps back to back. Both engines read one
@@ -699,8 +702,9 @@ so the group queues run on the register-file model under their collision check. 
 case's charge is computed over two engines. Note that the script is the gate bench's own, not one of the top-level tests.
 ``make gate`` takes the netlist of the pnr flow's synthesis, runs that synthesis first
 when the netlist is missing, or takes the one that ``GATE_NETLIST`` names. The last run
-took 20 minutes for that synthesis and 11 minutes for the rest, and Icarus needed
-10.4 GB to compile the netlist, so it is not run beside a large layout.
+of ``make gate``, on the one-engine RTL, took 20 minutes for that synthesis and 11
+minutes for the rest, and Icarus needed 10.4 GB to compile the netlist, so it is not run
+beside a large layout.
 
 Proofs
 ======
@@ -753,7 +757,7 @@ which ``make formal-ci`` cuts to 300 s.
        last, and a step reported OK has handed over the last group of both engines.
      - k-induction, smtbmc with bitwuzla, in four tasks
      - not proved on the two-engine decoder: the rules and state tasks proved (k = 1),
-       the two walk tasks undecided within 1,200 s, see below
+       the two walk tasks open (see below)
    * - ``row_count_mac``
      - Under exactly those group rules, assumed, every row the MAC array accumulates
        holds K / LANES groups of one row, and a step's rows leave the array once each,
@@ -868,20 +872,19 @@ ties the step queue entries and the unpacker's registers to each engine's checke
 state, and ``row_count_wdec_walk0`` and ``row_count_wdec_walk1`` each walk every group
 still inside one engine's queue (the three output places, the bank read, the eight bank
 words and the check stage) back to where the unpacker stands. The rules and state tasks
-prove at k = 1 (30 s and 114 s in the timed CI run), but neither walk task closed within ``FORMAL_LIMIT``,
-and a single induction over all the invariants ran past 20 minutes with bitwuzla and
-10 with yices. The decoder half, and with it the end-to-end row count, is therefore
-not proved for two engines, and both walk tasks are listed as known issues. The bounded
-task ``row_count_wdec_bmc`` asserts the rules and every invariant from reset and finds
-no counterexample within 10 cycles (733 s in the timed CI run), which is no proof. The decoder's rules run
-as SVA in every simulation.
+prove, but the walk tasks have not closed. Before the decoder's requests were cut at
+4 KB pages, neither walk task closed within ``FORMAL_LIMIT`` (1,200 s), and a single
+induction over all the invariants ran past 20 minutes with bitwuzla and 10 with yices.
+On the current RTL the walk tasks have run only in ``make formal-ci``, which gives a
+listed task 300 s, and both timed out there (see the table of times below). The decoder
+half, and with it the end-to-end row count, is therefore not proved for two engines, and
+both walk tasks are listed as known issues. The bounded task ``row_count_wdec_bmc``
+asserts the rules and every invariant from reset and finds no counterexample within 10
+cycles, which is no proof. The decoder's rules run as SVA in every simulation.
 
-The group queue of one engine is proved on its own in ``dv/formal/wdec_queue`` at a
-depth of eight (k = 2, 65 s). Every group an engine takes is the next one its step
-wrote, none of a step that stopped a cycle earlier, the queue holds a group of every
-live step that has groups left to go out, and neither bank is read at the address
-written in the same cycle. With the same-cycle read credit of room put back in a copy
-of the RTL, the induction step of the last check failed.
+The group queue proof (``dv/formal/wdec_queue``) was tried on a planted fault. With the
+same-cycle read credit of room put back in a copy of the RTL, the induction step of its
+last check (no bank read at the address written in the same cycle) failed.
 
 The dealt order of the two engines is proved in ``dv/formal/engine_order``, in two
 harnesses that each keep the state manager's own step queue with free scheduler commands
@@ -925,8 +928,9 @@ The scheduler proofs write their traces to VCD through Yosys ``sim`` from the wi
 file (``vcd_sim``), because the solver's own VCD dump took over ten minutes per cover
 trace of that harness.
 
-The times below are from the proofs of the timed ``make ci`` run in Results, one task
-at a time on one of two cores, beside the coverage run.
+The times below are from ``make formal-ci`` in the timed ``make ci`` run of Results, one
+task at a time on one of two cores, beside the coverage run. The depth k of each proof
+is in the table above.
 
 .. list-table::
    :header-rows: 1
@@ -935,31 +939,31 @@ at a time on one of two cores, beside the coverage run.
      - result
      - time (s)
    * - ``dma_window_prove``
-     - proved, k = 4
+     - proved
      - 159
    * - ``dma_window_cover``
      - 2 covers reached
      - 14
    * - ``engine_order_merge``
-     - proved, k = 2
+     - proved
      - 189
    * - ``engine_order_merge_cover``
      - 5 covers reached
      - 6
    * - ``engine_order_deal``
-     - proved, k = 2
+     - proved
      - 10
    * - ``engine_order_deal_cover``
      - 6 covers reached
      - 8
    * - ``host_windows_prove``
-     - proved, k = 4
+     - proved
      - 17
    * - ``host_windows_cover``
      - 4 covers reached
      - 19
    * - ``row_count_wdec``
-     - proved, k = 1
+     - proved
      - 30
    * - ``row_count_wdec_walk0``
      - time-out at 300 s, listed as a known issue
@@ -968,61 +972,61 @@ at a time on one of two cores, beside the coverage run.
      - time-out at 300 s, listed as a known issue
      - 301
    * - ``row_count_wdec_state``
-     - proved, k = 1
+     - proved
      - 114
    * - ``row_count_mac``
-     - proved, k = 1
+     - proved
      - 15
    * - ``row_count_mac_queue``
-     - proved, k = 1
+     - proved
      - 18
    * - ``row_count_mac_slots``
-     - proved, k = 1
+     - proved
      - 258
    * - ``row_count_mac_final``
-     - proved, k = 1
+     - proved
      - 19
    * - ``row_count_mac_runs``
-     - proved, k = 1
+     - proved
      - 19
    * - ``row_count_mac_row_chain``
-     - proved, k = 1
+     - proved
      - 346
    * - ``row_count_mac_group_chain``
-     - proved, k = 1
+     - proved
      - 177
    * - ``row_count_mac_stages``
-     - proved, k = 1
+     - proved
      - 20
    * - ``row_count_mac_pipe``
-     - proved, k = 1
+     - proved
      - 19
    * - ``row_count_mac_engine1``
-     - proved, k = 1
+     - proved
      - 21
    * - ``row_count_mac_engine1_queue``
-     - proved, k = 1
+     - proved
      - 27
    * - ``row_count_mac_engine1_slots``
-     - proved, k = 1
+     - proved
      - 212
    * - ``row_count_mac_engine1_final``
-     - proved, k = 1
+     - proved
      - 17
    * - ``row_count_mac_engine1_runs``
-     - proved, k = 1
+     - proved
      - 17
    * - ``row_count_mac_engine1_row_chain``
-     - proved, k = 1
+     - proved
      - 339
    * - ``row_count_mac_engine1_group_chain``
-     - proved, k = 1
+     - proved
      - 233
    * - ``row_count_mac_engine1_stages``
-     - proved, k = 1
+     - proved
      - 20
    * - ``row_count_mac_engine1_pipe``
-     - proved, k = 1
+     - proved
      - 17
    * - ``row_count_wdec_bmc``
      - no counterexample within depth 10 (bounded, no proof)
@@ -1037,19 +1041,19 @@ at a time on one of two cores, beside the coverage run.
      - 3 covers reached
      - 85
    * - ``sched_board_prove``
-     - proved, k = 12
+     - proved
      - 23
    * - ``sched_board_cover``
      - 5 covers reached
      - 95
    * - ``sched_wait_prove``
-     - proved, k = 14
+     - proved
      - 53
    * - ``sched_wait_cover``
      - 5 covers reached
      - 74
    * - ``wdec_queue_prove``
-     - proved, k = 2
+     - proved
      - 106
    * - ``wdec_queue_cover``
      - 4 covers reached
@@ -1117,8 +1121,9 @@ the accumulator saturation of the MAC array. Because of the last one, the data c
 tell whether the suite saturates an accumulator.
 
 The figures below are from the coverage run of the timed ``make ci`` in Results, on the
-current RTL. The three opbuf lines not hit are guards of the loader's prefetch count that
-no legal step reaches, listed with their reason.
+current RTL. The two opbuf lines and the one opbuf branch not hit are guards of the
+loader's prefetch count that no legal step reaches (lines 462-463 and 468 of
+``rtl/bnp_opbuf.sv``), listed with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -1192,19 +1197,21 @@ no legal step reaches, listed with their reason.
 Mutation testing
 ================
 
-``dv/mutants/table.tsv`` holds 87 deliberate test bugs. Each row is a one-line fault in
+``dv/mutants/table.tsv`` holds 88 deliberate test bugs. Each row is a one-line fault in
 the RTL, given as its file, line, old text, new text and the test that must catch it,
-with its unit and its class (44 control, 43 datapath). No row is ever applied to the RTL
+with its unit and its class (45 control, 43 datapath). No row is ever applied to the RTL
 itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has slang
 elaborate the copy at both sizes, and runs the row's test there. For a top-level test
 the copy's bench holds only that test's body, which builds several times faster. A
 failed check or assertion of the test, or its cycle watchdog, kills a mutant. A build
-error or a wall-clock time-out does not. A third set of 20 rows (m81 to m100, drawn by ``draw --engines``) covers the lines
+error or a wall-clock time-out does not.
+
+A third set of 20 rows (m81 to m100, drawn by ``draw --engines``) covers the lines
 changed for the second row engine, each row naming the unit test of its unit or the
 pnr-size top-level test of the change. Three of them (m86, m87 and m92) did not build
-and left for m101 to m103. Of the 20 rows now in that set, 16 are killed, m84, m88 and
-m93 are proved equivalent by eqy at both sizes (a wider select cut back to the declared
-width, or a loop's extra iteration writing outside its vector), and m101 survives
+and left for m101 to m103. In this set m84, m88 and m93 survive and are proved
+equivalent by eqy at both sizes (a wider select cut back to the declared width, or a
+loop's extra iteration writing outside its vector), and m101 survives
 ``job_fetch_pnr``. Its fault loads the first half of a layer descriptor in cycles without
 a valid beat, which changes the descriptor only while ``launch_valid`` is low. It is
 neither killed nor proved, and is listed as a known issue. m18 and m34 have left the
@@ -1226,14 +1233,27 @@ Table rules
 control logic and half in the datapath, and picks each line's fault from a fixed list of
 operators in order of preference (comparisons, logical and bitwise operators, plus and
 minus, single-bit constants and negation). The table is committed before any run of its
-rows, and later draws only add rows. It holds two sets of 30 and the third set of 20
-above. The first set names each unit's own unit
-test as the killer, and the second set (``draw --second``) draws over the files the
-first left out, treats the shared step queue as a unit, and names a top-level test at
-the pnr size. A row's killer was set by hand before the run where another test reaches
-its line (m38, m39, m41, m44, m47, m59, m64), and after the run where the named test
-missed the fault but another existing test checks it (m41, m45, m46, m48, m59). m54 is
-killed by ``addr_carry``, a test written for it.
+rows, and later draws only add rows. It holds two sets of 30, the third set of 20
+above, the seven rows brought back (below) and one row set by hand. The first set names
+each unit's own unit test as the killer, and the second set (``draw --second``) draws
+over the files the first left out, treats the shared step queue as a unit, and names a
+top-level test at the pnr size. A row's killer was set by hand before the run where
+another test reaches its line (m38, m39, m41, m44, m47, m59, m64), and after the run
+where the named test missed the fault but another existing test checks it (m41, m45,
+m46, m48, m59). m54 is killed by ``addr_carry``, a test written for it.
+
+Rows of a fourth kind are set by hand, not drawn. Such a row puts back a fault that was
+found in the design and mended, and names a test that catches it on the current RTL.
+m104 is the only one so far. It gives the DMA unit's weight read port an in-flight
+limit of ``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS``
+is meant (``.INFLIGHT`` on line 272 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
+with every buffer off 4 KB boundaries, the fault held the weight stream to 16 bursts in
+flight and a step of ``rate_ref_int8_offset`` took 49,880 cycles against the limit of
+44,000. Planted on the current RTL, after the decoder's page cut, the same fault lets
+that test pass at 41,415 cycles a step, and ``rate_gru`` passes too (known issue
+rate-offset-fault). ``dma_pnr`` kills it, because its saturation phase requires the
+weight reads in flight to peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. Its own
+``MUTANTS=m104 make mutants`` run killed it in 49 s.
 
 Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
 m65) name the unit test of their unit, the pnr-size one where there are two, in place
@@ -1370,10 +1390,13 @@ A survivor that is equivalent to the RTL is listed in ``dv/mutants/waived.tsv`` 
 proved or waived, with its reason. A proved row is proved equal to the RTL by
 ``dv/mutants/equiv``, which the runner runs again whenever the row survives, and the row
 passes only if the proof closes. A waived row rests on its written reason, and the
-whole table may have at most two. The table now has 5 rows proved equivalent (m08, m33,
-m42, m60 and m72) and 1 waived (m68), and the other 61 were killed in the timed run
-below. ``make mutants MUTANTS="m42 m68" MUTANT_PROOF_SIZES=pnr`` passes both, m42 as
-proved and m68 as waived, in 142 s with ``JOBS=1``.
+whole table may have at most two. ``waived.tsv`` marks eight rows proved and one waived
+(m68). m08, m60, m72, m84, m88 and m93 are proved by eqy, m33 by abc ``dprove`` and m42
+by identical netlists (both below). Their results in the timed ``make ci`` run are in
+Results. The times, sizes and traces given in the rest of this section were measured on
+the one-engine RTL, before m84, m88 and m93 were drawn. There ``make mutants
+MUTANTS="m42 m68" MUTANT_PROOF_SIZES=pnr`` passed both, m42 as proved and m68 as waived,
+in 142 s with ``JOBS=1``.
 
 ``equiv`` elaborates the RTL and the mutated copy once each, flat, with the mutated
 module as top. A module with interface ports is proved through a wrapper with flat
@@ -1403,6 +1426,8 @@ m06 and m41. m42 narrows the cast of a constant that fits either width, and it i
 proved this way. eqy on the same netlists proved 451 of the 860 partitions at the pnr
 size in 32 minutes (860 MB) before it was stopped, which would add about an hour per
 size to every run of the table.
+
+The table gives the proof times of the first five proved rows only.
 
 .. list-table::
    :header-rows: 1
@@ -1442,9 +1467,9 @@ size to every run of the table.
 
 ``make mutants`` proves a surviving proved row at both sizes, and ``make ci`` at the pnr
 size only, because the committed full-size proof of m33 needs more memory than a CI
-machine can be expected to have (the kernel ended it at 13.5 GB), most of it to build
-the miter (72,154 registers and 2.2 million AND gates). So ``make mutants`` at its
-default sizes has not passed as a whole.
+machine can be expected to have (see the table), most of it to build the miter (72,154
+registers and 2.2 million AND gates). So ``make mutants`` at its default sizes has not
+passed as a whole.
 
 One row is waived. m68 resets a control register of the MAC array to 1 in place of 0,
 which changes only what the accumulators add while reset is asserted. eqy cannot prove
@@ -1490,15 +1515,15 @@ so each run starts empty. A test's unmutated run fills the cache before its rows
 The copies' Verilator builds keep the generated C++ files apart, split them at 3,000
 statements and leave out Verilator's dataflow optimizer, which numbers its temporaries
 across the whole model. A mutated bench then recompiles only the files that its mutant
-changes (2 of 79 for m36 on its unit bench). A mutant that adds or drops a variable, or
-inverts a reset, still changes the header that every file includes, and its bench is
-compiled in full. Top-level tests go first, one unmutated run at a time so that the
-later ones take the design's files from the cache, and then the rows of the slowest
-tests first.
+changes (2 of 79 for m36 on its unit bench, on the one-engine RTL). A mutant that adds
+or drops a variable, or inverts a reset, still changes the header that every file
+includes, and its bench is compiled in full. Top-level tests go first, one unmutated
+run at a time so that the later ones take the design's files from the cache, and then
+the rows of the slowest tests first.
 
-In the timed run of ``make ci`` on two cores in Results, from a fresh clone with an
-empty cache, the whole table took 2,918 s on the current RTL. All 87 rows ran: 77
-killed, 8 proved equivalent, 1 waived and m101 listed as a known issue.
+The time of the whole table in the timed ``make ci`` run, from a fresh clone with an
+empty cache, is in the CI time row of Results, and its results in the mutation testing
+row.
 
 Results
 =======
@@ -1506,9 +1531,12 @@ Results
 Every target below is quoted from the requirements or from the Besra-NPU interface
 with its section, and "none stated" marks a figure that they set no target for. A
 figure marked "one-engine RTL" was measured on the RTL of a single row engine, before
-the second engine was added, and has not been measured again. The others come from a
-run of the row's own target on the two-engine RTL. A miss is marked as one in the
-result.
+the second engine was added, and has not been measured again. A figure marked
+"before the page cut" was measured with two engines before the weight decoder's
+requests were cut at 4 KB pages, the last change to the RTL. Every other figure is from
+the timed ``make ci`` run on the current RTL (CI time, below), and its row names
+``make ci`` with the test or target inside it that gave the figure, unless the row names
+another run. A miss is marked as one in the result.
 
 Performance
 -----------
@@ -1517,12 +1545,13 @@ The step rates of the two engines are in one table. Each test runs steps of two 
 back to back at full size, 256 cycles of latency and no back-pressure, and prints the
 figure per step, the step's charge and its read beats (the table of top-level tests
 gives how they are timed). The bound of the last three is 5% above the larger of the
-charge and the read beats (Besra-NPU interface, Limits). Every row is from the
-test suite of the timed ``make ci`` run on the current RTL, with the group queues in register-file macros
-and the loader's prefetch limit for short rows (Besra-NPU architecture, Row engines
-and Operand-half allocation).
+charge and the read beats (Besra-NPU interface, Limits). Each test runs alone as
+``make test-NAME``, and every row is from its run in the coverage build of the timed
+``make ci``, on the current RTL with the group queues in register-file macros and the
+loader's prefetch limit for short rows (Besra-NPU architecture, Row engines and
+Operand-half allocation).
 
-.. list-table:: Step rates, ``make test-NAME`` at full size
+.. list-table:: Step rates at full size, ``make ci``
    :header-rows: 1
    :widths: 16 26 9 9 10 12 18
 
@@ -1586,8 +1615,10 @@ only for 64-byte alignment (Besra-NPU interface, Memory formats). The other rate
 start the weights, biases and regions on 4 KB boundaries, and ``rate_ref_int8_offset``
 starts every buffer, rings and descriptors included, 704 bytes (11 beats) past one. No
 other offset is run. At 400 cycles of read latency, outside the targets' conditions,
-``rate_ref_int8`` takes 42,840 cycles a step and ``rate_ref_int8_offset`` 42,863,
-both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
+``rate_ref_int8_offset`` takes 42,863 cycles a step on the current RTL, and
+``rate_ref_int8`` took 42,840 before the page cut, both with the decoder's 384 weight
+beats outstanding. Both figures come from runs of the test's simulation with
+``+rate_latency=400`` given by hand, which no make target passes.
 
 .. list-table::
    :header-rows: 1
@@ -1602,11 +1633,11 @@ both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
      - 59,792 cycles, bit-exact
      - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
        random backpressure (Requirements, Use cases)
-     - ``make test-ref_step``
+     - ``make ci`` (test ``ref_step``)
    * - the same, against the target of two engines
      - 59,907 cycles, bit-exact
      - at most 64,000 cycles, bit-exact (Besra-NPU interface, Limits)
-     - ``make test-ref_step_latency``
+     - ``make ci`` (test ``ref_step_latency``)
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure
      - 58,730 cycles per step from the doorbell to the last interrupt, 21,866 more than
        the charge of 36,864, so 512 live streams (4,000 steps a second) take 235 M of
@@ -1614,12 +1645,12 @@ both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
        limit of one step.
      - 512 live streams (8 batches x 5 layers x 100 frames/s) need 295 M of 400 M
        cycles (Requirements, Sizing)
-     - ``make test-bandwidth``
+     - ``make ci`` (test ``bandwidth``)
    * - memory traffic of a reference step and of 512 live streams
      - 2,789,696 bytes per step on the bus (2,593,024 read, 196,672 written), equal to
        the tenant's byte counters, against 2,789,376 by the token-bucket rule, so
        11.16 GB/s at 4,000 steps a second, under the port's 25.6 GB/s, which the test
-       checks, the same on the two-engine RTL as on one engine
+       checks (before the page cut, and the same on one engine)
      - about 2.7 MB per batch layer-step, 10.7 GB/s of the port's 25.6 GB/s
        (Requirements, Sizing)
      - ``make test-ref_step``
@@ -1632,7 +1663,7 @@ both with the decoder's 384 weight beats outstanding (``+rate_latency=400``).
        One beat per cycle each way is checked at 1 to 4 cycles.
      - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
        full at up to 256 cycles of latency (Requirements, Sizing)
-     - ``make test-dma_pnr``
+     - ``make ci`` (test ``dma_pnr``)
    * - GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle
        latency, doorbell to interrupt against array cycles charged
      - 15,614 for 6,144, 21,863 for 12,288, 34,326 for 24,576 (one-engine RTL, with
@@ -1722,9 +1753,9 @@ case had there.
 Accuracy and formats
 --------------------
 
-The accuracy figures in the table are of the one-engine RTL. On the current two-engine
-RTL, ``formats`` and ``accuracy`` passed in the ``make test`` run of Tests, proofs and
-CI. An earlier run of ``accuracy`` on two engines, before the group queues moved into
+Every figure in the table is of the one-engine RTL. On the current RTL, ``formats`` and
+``accuracy`` passed in the coverage build of the timed ``make ci`` run (Tests, proofs and
+CI). An earlier run of ``accuracy`` on two engines, before the group queues moved into
 macros, had both stacks at 100.0000% within 3 LSB and none beyond 8 (worst 2.17 LSB for
 the LSTM stack and 2.11 LSB for the GRU stack). ``accuracy_full`` has not run on the
 two-engine RTL. The activation function has not changed.
@@ -1792,14 +1823,14 @@ Tests, proofs and CI
        while both engines are in mid-step
      - test each reset alone, in mid-traffic, and an access in the first cycle after
        each reset ends (Requirements, paragraph on resets)
-     - ``make test-block_reset``, ``make test-memory_reset``, ``make
-       test-step_phases``, ``make test-engine_resets``
+     - ``make ci`` (tests ``block_reset``, ``memory_reset``, ``step_phases`` and
+       ``engine_resets``)
    * - corner cases (a window ending on a burst's last byte, tenant reset with writes
        outstanding, SLVERR in mid-row, state carried across doorbells, cell-state
        saturation)
      - passed
      - each tested (Requirements, Verification)
-     - ``make test-corner``, ``make test-reset_writes``
+     - ``make ci`` (tests ``corner`` and ``reset_writes``)
    * - ``make test`` suite, 25 unit and 48 top-level tests
      - 73 passed and none failed in the coverage build of the timed ``make ci`` run on
        the current RTL, ``accuracy`` included. ``merge_stall`` saw 11 waits of an
@@ -1808,7 +1839,7 @@ Tests, proofs and CI
        longest 63 cycles.
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
-     - ``make test``
+     - ``make ci`` (``make coverage``)
    * - random regression, seeds 1 to 50 at the pnr size and 1 to 3 at full size, 18 of
        them with a faulty tenant, 376 jobs
      - 53 passed, none failed, with the bench's checks of AXI IDs per client (87,649
@@ -1833,43 +1864,44 @@ Tests, proofs and CI
      - pass
      - ``make test-full``
    * - lint of the full and pnr builds
-     - clean on the two-engine RTL, with 8 waivers, each with its reason
+     - clean on the current RTL, with 8 waivers, each with its reason
      - Verilator -Wall and slang on each shipped build, every waiver with a reason
        (Requirements, Verification and sign-off)
-     - ``make lint``
+     - ``make ci`` (``make lint``)
    * - elaboration of the full and pnr builds, flat and with the hierarchy kept
-     - no latch, loop, undriven or multiply driven net on the two-engine RTL
+     - no latch, loop, undriven or multiply driven net on the current RTL
      - no unintended latch, combinational loop, undriven or multiply driven net
        (Requirements, Verification and sign-off)
-     - ``make elab``
+     - ``make ci`` (``make elab``)
    * - line and branch coverage per unit, ``make test`` suite merged
-     - every unit at 100% of lines, and at least 95.5% of branches (sched lowest), 128 of
-       128 bins hit, 3 unreachable ``default`` arms excluded, each with its reason
-       (one-engine RTL, before the 9 bins of the engine cover groups)
+     - every unit at 97.9% of lines or more (opbuf lowest) and 95.5% of branches or
+       more (sched lowest), 137 of 137 bins hit, and 3 ``default`` arms that the state
+       encodings cannot reach excluded with ``coverage_off``, each with its reason in
+       the RTL, in the coverage run of the timed ``make ci`` on the current RTL. The
+       lines and branches not hit are listed with their reasons (see Coverage).
      - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
        plan's cover points (Requirements, Verification and sign-off)
-     - ``make coverage``
+     - ``make ci`` (``make coverage``)
    * - proofs at the proof size (2 lanes, streams, tenants, slots, layers and frames)
-     - On the two-engine RTL, wavefront order proved (k = 12), wait bound for a
-       candidate without debt proved (k = 14), bursts inside their tenant's windows
-       proved (k = 4), window registers following the register map proved (k = 4),
-       the dealt order of the state deal and column merge proved (k = 2), and K groups
-       per row proved for the MAC array half as each engine (k = 1, in nine tasks per
-       engine that each assume the others' invariants one cycle late). The group queue
-       of one engine proved at a depth of eight (k = 2). The decoder half of K per
-       row is not proved for two engines: its rules and state tasks prove (k = 1), but
-       the two walk tasks over the group queues did not close within 1,200 s (listed
-       as known issues), so K per row is not proved end to end.
+     - On the current RTL, wavefront order, the wait bound for a candidate without
+       debt, bursts inside their tenant's windows, window registers following the
+       register map, the dealt order of the state deal and column merge, and K groups
+       per row for the MAC array half as each engine proved. The group queue of one
+       engine proved at a depth of eight. The decoder half of K per row is not proved
+       for two engines, because its two walk tasks over the group queues have not
+       closed (see Proofs, listed as known issues), so K per row is not proved end to
+       end.
      - every row consumes exactly K nonzeros, no beat leaves its tenant's windows,
        scheduler wait is bounded, no step starts before its wavefront predecessors,
        proved at small sizes (Requirements, Verification)
-     - ``make formal``
-   * - mutation testing, the whole table of 87 one-line faults
-     - 86 of 87 passed in ``make mutants`` with the proofs at the pnr size, on the
-       two-engine RTL (839 s with three copies at a time). 77 are killed, 8 proved
-       equivalent and 1 waived as equivalent (m68). m08, m60, m72, m84, m88 and m93 are
-       proved by eqy, m33 by abc ``dprove`` and m42 by identical netlists (see
-       Equivalent survivors). m101 survives and is listed as a known issue.
+     - ``make ci`` (``make formal-ci``)
+   * - mutation testing, the table of 88 one-line faults
+     - The timed ``make ci`` run on the current RTL ran the 87 rows before m104, with
+       the proofs at the pnr size, and passed. 77 were killed, 8 proved equivalent (m08,
+       m33, m42, m60, m72, m84, m88 and m93), 1 waived as equivalent (m68), and m101
+       survived and is listed as a known issue. m104 was added after that run, and its
+       own ``MUTANTS=m104 make mutants`` run killed it with ``dma_pnr`` (see Table
+       rules).
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
      - ``make ci`` (``make mutants`` with the proofs at the pnr size)
@@ -1880,7 +1912,7 @@ Tests, proofs and CI
        (1,359 from doorbell to interrupt) in 662 s of simulation beside other runs
        (one-engine RTL). The netlist run has not run on two engines. The same bench on
        the two-engine RTL with the ``fakeregfile_64x64`` models (``make gate-rtl``)
-       passed, 1,206 cycles from doorbell to interrupt.
+       passed, 1,206 cycles from doorbell to interrupt (before the page cut).
      - the synthesized netlist passes one top-level test and, started from X in Icarus,
        leaves reset with every control output known (Requirements, Verification and
        sign-off)

@@ -64,8 +64,9 @@ DPI-C.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
-bitwuzla and boolector, and Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs what is
-missing and runs the test command:
+bitwuzla and boolector, and Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs the
+build tools and Python packages that are missing, stops if a simulator or proof tool is
+absent, and runs the test command:
 
 ```
 make ci
@@ -79,7 +80,7 @@ on a two-core machine. Synthesis and layout use the OpenROAD flow on ASAP7 in
 | target | what it runs |
 |---|---|
 | `make lint`, `make elab` | Verilator and slang lint, and Yosys elaboration, of the full (16 x 64) and pnr (4 x 8) builds |
-| `make test` | the unit and top-level tests except the long ones, closing with `N passed, N failed` |
+| `make test` | the unit tests at the pnr size or without a size and the top-level tests except the long ones, closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
 | `make test-full` | the unit tests at full size and the long top-level tests |
 | `make regress` | the random test on many seeds |
@@ -119,12 +120,12 @@ the test suite of the timed `make ci` run on the current RTL.
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make test-bandwidth` |
 | `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
-| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks did not close within 1,200 s (known issues). | proved at small sizes | `make formal` |
-| CI time on two cores | 134.5 minutes, passed, on two cores of this machine (taskset -c 0,1) beside two layout flows on the others: lint and elaboration 3 minutes, the proofs 75 minutes on one core, the coverage suite done at 86 minutes and the mutation table 49 minutes after it; 15,424 s of processor time in all, so two cores cannot finish within 90 minutes (see known issues) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks time out, at 300 s in the timed `make ci` run and at 1,200 s under `make formal` before the decoder's page cut (known issues). | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
+| CI time on two cores | 134.5 minutes, passed, on two cores (taskset -c 0,1) beside two layout flows, with 15,424 s of processor time, so a miss of the 90 minutes (stages in Besra-NPU verification, Results; known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 97.9% of lines or more and at least 95.5% of branches, 137 of 137 bins hit, in the timed `make ci` run on the current RTL | 90% of lines and branches, and the cover points | `make coverage` |
-| mutation testing, 87 faults | 77 killed, 8 proved equivalent, 1 waived, 1 survivor listed as a known issue (m101), in the timed `make ci` run on the current RTL | every survivor killed or proved equivalent, at most two waived | `make ci` |
-| accuracy against onnxruntime | 100.000% within 3 LSB at the pnr size, none beyond 8, on the two-engine RTL, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
-| gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
+| mutation testing, 88 faults | of the 87 rows in the timed `make ci` run on the current RTL, 77 killed, 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101); m104, added since, killed by `dma_pnr` under `make mutants` | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL; 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
+| gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt, before the last changes to the DMA's weight port and the decoder's request sizing | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
 | layout at 400 MHz | on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every check met, worst setup +333.3 ps (sched, WC), worst hold +11.2 ps (sched, BC). job_fetch, cell, wdec_unpack, wdec and dma not yet laid out on them; wdec_unpack was never laid out before, and the last layouts of the others, on the one-engine RTL with the earlier minimum port delays, met every check | every unit routed with every check met | `make pnr-UNIT` for each unit |
 
