@@ -86,7 +86,16 @@ SYNTH_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(SYNTH_FLOW) synth
-	syn/report $(SYNTH_WORK) bnp_full $$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+	@set -o pipefail; \
+	libs=$$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') || exit 1; \
+	syn/report $(SYNTH_WORK) bnp_full $$libs
+
+# The earliest change at a unit input against the minimum input delay of the
+# constraints, timed in OpenSTA at the fast corner
+.PHONY: min-launch
+min-launch:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	sta -no_init -exit syn/min_launch.tcl
 
 # Layout of each unit at the proof size through routing, one after another, each with
 # the figures of syn/report at both corners. PNR_UNITS picks the units, and make
@@ -94,6 +103,12 @@ synth:
 # abstracts of their blocks (wdec_unpack, wdec_queue, act_lane, dma_wfeed and
 # dma_wrport), so each block is laid out before them and writes its abstract after
 # its last stage.
+# The flow does not rerun a stage when a file of syn/ changes, so make pnr-<unit>
+# starts from an empty work folder. PNR_KEEP=1 keeps the folder, to resume a run that
+# stopped part way. make pnr-report-<unit> reads the finished layout again. When every
+# check passes, both write signoff.txt in the unit's work folder with the figures, the
+# commit and the changed files under rtl and syn. A parent takes a block only with a
+# stamp at least as new as the block's abstract.
 PNR_UNITS ?= opbuf state contain mac host_if sched job_fetch cell \
   wdec_unpack wdec_queue wdec act_lane act dma_wfeed dma_wrport dma
 PNR_BLOCKS := act_lane dma_wfeed dma_wrport wdec_unpack wdec_queue
@@ -101,7 +116,34 @@ ALL_PNR_UNITS := host_if job_fetch sched dma contain wdec opbuf mac act cell sta
 PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$* \
   BNP_UNIT=$* BNP_BLOCK_HOME=$(PNR_WORK)
 
-.PHONY: pnr $(addprefix pnr-,$(ALL_PNR_UNITS))
+PNR_KEEP ?=
+PNR_SIGNOFF = $(PNR_WORK)/$*/signoff.txt
+
+# Abstract and stamp of each block of a parent
+PNR_BLOCK_CHECK = set -o pipefail; rm -f $(PNR_SIGNOFF); \
+  files=$$($(PNR_FLOW) -s print-BNP_BLOCK_ABSTRACT | sed -n 's/^BNP_BLOCK_ABSTRACT: //p') || \
+    exit 1; \
+  for file in $$files; do \
+    block=$${file\#$(PNR_WORK)/}; block=$${block%%/*}; stamp=$(PNR_WORK)/$$block/signoff.txt; \
+    test -f $$file || { echo "pnr $*: no $$file, run make pnr-$$block first"; exit 1; }; \
+    test -f $$stamp && ! test $$stamp -ot $$file || \
+      { echo "pnr $*: $$block not signed off, run make pnr-$$block first"; exit 1; }; \
+  done
+
+# Figures and sign-off stamp of a finished layout
+PNR_REPORT = set -o pipefail; rm -f $(PNR_SIGNOFF); \
+  test -d $(PNR_WORK)/$* || { echo "pnr $*: no $(PNR_WORK)/$*, run make pnr-$* first"; exit 1; }; \
+  wc=$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') || exit 1; \
+  bc=$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p') || exit 1; \
+  echo "pnr $*:"; \
+  syn/report --pnr $(PNR_WORK)/$* bnp_$* "$$wc" "$$bc" | tee $(PNR_SIGNOFF).new || \
+    { rm -f $(PNR_SIGNOFF).new; exit 1; }; \
+  commit=$$(git rev-parse HEAD) && changes=$$(git status --porcelain -- rtl syn) || \
+    { rm -f $(PNR_SIGNOFF).new; exit 1; }; \
+  printf '\ncommit %s\nchanged under rtl and syn:\n%s\n' "$$commit" "$$changes" \
+    >>$(PNR_SIGNOFF).new && mv $(PNR_SIGNOFF).new $(PNR_SIGNOFF)
+
+.PHONY: pnr $(addprefix pnr-,$(ALL_PNR_UNITS)) $(addprefix pnr-report-,$(ALL_PNR_UNITS))
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
@@ -109,15 +151,15 @@ pnr:
 
 $(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@for file in $$($(PNR_FLOW) -s print-BNP_BLOCK_ABSTRACT | sed -n 's/^BNP_BLOCK_ABSTRACT: //p'); do \
-	  block=$${file#$(PNR_WORK)/}; \
-	  test -f $$file || { echo "pnr $*: no $$file, run make pnr-$${block%%/*} first"; exit 1; }; \
-	done
+	@$(PNR_BLOCK_CHECK)
+	$(if $(filter-out 0,$(PNR_KEEP)),,rm -rf $(PNR_WORK)/$*)
 	$(PNR_FLOW) finish $(if $(filter $*,$(PNR_BLOCKS)),generate_abstract)
-	@echo "pnr $*:"
-	@syn/report --pnr $(PNR_WORK)/$* bnp_$* \
-	  "$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  "$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
+	@$(PNR_REPORT)
+
+$(addprefix pnr-report-,$(ALL_PNR_UNITS)): pnr-report-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@$(PNR_BLOCK_CHECK)
+	@$(PNR_REPORT)
 
 # Mutation testing: every row of dv/mutants/table.tsv on its own copy, JOBS copies at a
 # time, with the counts at the end. MUTANTS="m04 m05" picks rows. The proof of a proved
@@ -165,21 +207,24 @@ coverage:
 	  exit $$status
 
 # Gate-level run of the pnr-size synthesized netlist in Icarus, every flop and macro starting
-# unknown; outside CI. GATE_NETLIST names another netlist. Without either, the flow's
-# synthesis of the pnr build runs first. gate-rtl runs the same bench on the RTL in Verilator.
+# unknown; outside CI. GATE_NETLIST names another netlist. Without it, the flow's synthesis
+# of the pnr build runs first, which the flow skips while its netlist is newer than every
+# RTL file. The flow does not look at rtl/full.f or syn/config.mk, so the old synthesis is
+# removed when either is newer. gate-rtl runs the same bench on the RTL in Verilator.
 GATE_RESULTS = $(PNR_WORK)/results/asap7/bnp_pnr/base
 GATE_NETLIST ?=
+GATE_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)
 
 .PHONY: gate gate-rtl
 gate:
 	@netlist="$(GATE_NETLIST)"; \
-	for name in 1_synth.v 1_2_yosys.v; do \
-	  [ -z "$$netlist" ] && [ -f "$(GATE_RESULTS)/$$name" ] && netlist=$(GATE_RESULTS)/$$name; \
-	done; \
 	if [ -z "$$netlist" ]; then \
 	  test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
-	  $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) synth || exit 1; \
 	  netlist=$(GATE_RESULTS)/1_2_yosys.v; \
+	  if [ rtl/full.f -nt $$netlist ] || [ syn/config.mk -nt $$netlist ]; then \
+	    $(GATE_FLOW) clean_synth || exit 1; \
+	  fi; \
+	  $(GATE_FLOW) synth || exit 1; \
 	fi; \
 	echo "gate: netlist $$netlist"; \
 	dv/gate/run_gate netlist $(abspath $(BUILD)/gate) "$$netlist"

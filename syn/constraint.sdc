@@ -7,25 +7,32 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # External budgets
 # The AXI fabric and the reset synchronizer sit on clk outside the block, and max
-# delays give them 30% of the cycle. Min delays come from the fast corner's fastest
-# arcs at their lightest load and slew: a flop's CLK to Q (DFFHQNx1, 32.2 ps) and the
-# input driver (BUFx2, 12.8 ps), which STA credits only for its load. So an input
-# changes no earlier than 45 ps, and every output is held until 45 ps. Where two
-# units meet, the hold that one's output is held to is then exactly what the other's
-# input is credited with. 45 ps also covers the largest hold time of the library's
-# flops (34.6 ps) where the AXI fabric takes an output.
+# delays give them 30% of the cycle. The min input delay is the earliest change that a
+# sender makes at the fast corner: its fastest flop (DFFHQNx1) through the input
+# driver (BUFx2) reaches a flop's D pin 44.86 ps after the clock, and STA adds the
+# driver's delay above zero load (0.84 ps at that pin) to the input delay, so 44 ps is
+# the latest whole picosecond that credits no later change (make min-launch checks
+# it). Every output is held for the same 44 ps, so where two units meet, the hold that
+# one output is held to is exactly the other's input credit. 44 ps also covers the
+# largest hold time of the flops that synthesis maps to (33.8 ps) where the AXI fabric
+# takes an output.
 set input_max [expr {0.3 * $clk_period}]
-set input_min 45
+set input_min 44
 set output_max [expr {0.3 * $clk_period}]
 set output_min [expr {-$input_min}]
 
 # Port reference
 # Port delays are taken from the clock at a flop of the unit's own tree, because the
 # flops that launch and capture them in the neighbouring units hang on the same
-# balanced tree and see the same insertion delay at each corner.
-set clock_pins [lmap pin [all_registers -edge_triggered -clock_pins] {
-  list [get_full_name $pin] $pin
-}]
+# balanced tree and see the same insertion delay at each corner. The first flop by
+# name is taken, never a RAM's or a block's clock pin, which can sit well off the
+# flops' tap.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[get_property $pin lib_pin_name] eq "CLK"} {
+    lappend clock_pins [list [get_full_name $pin] $pin]
+  }
+}
 set reference [lindex [lsort -index 0 $clock_pins] 0 1]
 
 set inputs [all_inputs -no_clocks]
