@@ -42,7 +42,7 @@ against the last runs.
      - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
        wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every check
        met, with a worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of
-       +11.2 ps (sched, BC), and no router DRC violation or unrouted net.
+       +11.3 ps (wdec_queue, BC), and no router DRC violation or unrouted net.
        job_fetch, cell, wdec_unpack, wdec and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
@@ -156,7 +156,15 @@ frames). ``make pnr-UNIT`` runs one unit, with ``BNP_UNIT`` naming it in the con
 ``syn/report --pnr`` then reads the routed unit at both corners. It prints the
 synthesized cells, setup and hold slack at WC and BC, area and utilization, the router's
 DRC count, unrouted nets and the macros placed with their sizes, and fails when a report
-is missing or a check fails.
+is missing or a check fails. The check also needs a 2,500 ps clock, no unconstrained
+endpoint and a DRC report that agrees with the router's own count.
+
+The flow does not run a stage again when a file under ``syn/`` changes, so ``make
+pnr-UNIT`` starts from an empty work folder. ``PNR_KEEP=1`` keeps the folder, to resume
+a run that stopped part way. When every check passes, the report writes
+``signoff.txt`` in the unit's work folder with the figures, the commit and the files
+changed under ``rtl/`` and ``syn/``, and a parent is laid out only when each of its
+blocks has a stamp at least as new as its abstract.
 
 A unit's interface ports become plain ports of the block
 (``read_slang --allow-toplevel-iface-ports``). At the proof size arrays up to 8,192 bits
@@ -207,41 +215,52 @@ clock outside the block, and the maximum delays give them 30% of the cycle.
    * - clock period
      - 2,500 ps
    * - input delay, maximum and minimum (resets included)
-     - 750 ps, 45 ps
+     - 750 ps, 44 ps
    * - output delay, maximum and minimum
-     - 750 ps, -45 ps
+     - 750 ps, -44 ps
    * - input driver
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 4 fF
 
-The minimum delays come from the fastest arcs of the fast-corner library at their
-lightest load and slew. The CLK to QN delay of ``DFFHQNx1_ASAP7_75t_R`` is 32.2 ps and
-the delay of the input driver ``BUFx2_ASAP7_75t_R`` is 12.8 ps, so an input from the
-AXI fabric or the reset synchronizer changes no earlier than 45 ps after the clock.
-STA adds only the load-dependent part of the driver's delay (under 1 ps on a unit's
-ports), so the whole 45 ps goes into the minimum input delay. Every output must hold
-its value until 45 ps after the clock, and a unit's input from a neighbouring unit is
-credited with exactly that, so no hold is counted twice where two units meet. The
-45 ps also covers the largest hold time of the library's flops at BC (34.6 ps) where
-the AXI fabric takes an output. A RAM macro's data pin holds 50 ps, which the unit
+The minimum input delay stands for the earliest change that a sender can make at the
+fast corner. The fastest flop of the library, ``DFFHQNx1_ASAP7_75t_R``, launches through
+the input driver ``BUFx2_ASAP7_75t_R`` into a flop's D pin 44.86 ps after the clock
+(30.84 ps from CLK to QN at the tables' smallest clock slew of 5 ps, and 14.02 ps
+through the driver). STA builds the port from the minimum input delay and adds only the
+driver's delay above zero load, 0.84 ps at that pin, so 44 ps is the latest whole value
+that credits no change later than a sender makes. ``make min-launch`` times both in
+OpenSTA against the value in ``syn/constraint.sdc`` and fails if the port would change
+later than the sending flop. It gives 44.84 ps against 44.86 ps with one flop input on
+the net, and 47.36 ps against 47.39 ps with four.
+
+Every output must hold its value until 44 ps after the clock, and a unit's input from a
+neighbouring unit is credited with exactly that, so no hold is counted twice where two
+units meet. The 44 ps also covers the largest hold time of the flops that synthesis maps
+to (33.8 ps, ``DFFHQNx2`` and ``DFFHQx4`` at BC) where the AXI fabric takes an output.
+Every input pin of a RAM macro holds 50 ps in its single-corner view, which the unit
 that owns the RAM repairs against its input credit.
 
 Every delay is taken against the clock as it arrives at the unit's own flops, not
 against the ideal clock. The SDC picks the clock pin of one of the unit's flops (the
-first by name) and gives it to every ``set_input_delay`` and ``set_output_delay`` as
-``-reference_pin``. Before CTS that pin has no latency and the model is the usual one.
-Note that the skew of the tree between that flop and the others then shows up in the
-port slack. In the weight decoder's layout on the one-engine RTL, one heavily loaded
-leaf buffer put the beat registers about 120 ps after the reference flop at WC, and its
-hold buffers covered that.
-After CTS the launch of every input and the capture of every output move with the
-insertion delay of the unit's tree at each corner, because in the chip the flops of the
-neighbouring units that drive and take these ports hang on the same balanced tree.
-Timed against the ideal clock instead, every flop or RAM pin fed from a port would need
-hold buffers for the whole insertion delay (about 300 ps at WC), and every input path
-would get the same amount as a setup credit that the chip does not have. ``syn/report
---pnr`` fails when the routed unit's SDC has lost the reference pin on any port.
+first by name, never the clock pin of a RAM or a block) and gives it to every
+``set_input_delay`` and ``set_output_delay`` as ``-reference_pin``. Before CTS that pin
+has no latency and the model is the usual one. Note that the skew of the tree between
+that flop and the others then shows up in the port slack. In the weight decoder's layout
+on the one-engine RTL, one heavily loaded leaf buffer put the beat registers about 120
+ps after the reference flop at WC, and its hold buffers covered that. After CTS the
+launch of every input and the capture of every output move with the insertion delay of
+the unit's tree at each corner, because in the chip the flops of the neighbouring units
+that drive and take these ports hang on the same balanced tree. Timed against the ideal
+clock instead, every flop or RAM pin fed from a port would need hold buffers for the
+whole insertion delay (about 300 ps at WC), and every input path would get the same
+amount as a setup credit that the chip does not have. ``syn/report --pnr`` fails when
+the routed unit's SDC has lost the reference pin on any port.
+
+``syn/report --pnr`` times the finished layout against ``syn/constraint.sdc`` as it
+stands in the tree, not against the copy the flow took, and prints the minimum delays
+and the reference pin of both. A layout made before a change of the port delays is
+signed off again by ``make pnr-report-UNIT``, which runs only that report.
 
 Hold is repaired to 10 ps above zero (``HOLD_SLACK_MARGIN``), because the repair sees
 estimated wires and the routed ones can take a few picoseconds back. Sign-off checks
@@ -408,12 +427,17 @@ interface, Memory-side reset).
 Results
 =======
 
-Every row of the first table was measured by ``make pnr-UNIT`` at 2,500 ps on the
-current RTL and constraints, with the ports timed against the clock at the unit's own
-flops. A unit is routed when every net is routed with no router DRC violation. The hold
-buffers are those the flow adds after synthesis, and for a unit routed twice also those
-added on the routed wires (see Constraints and the port timing model). Two or three
-units ran at a time, each with three threads.
+Every unit of the first table was laid out by ``make pnr-UNIT`` at 2,500 ps on the
+current RTL, with the ports timed against the clock at the unit's own flops. opbuf,
+contain, state, mac, host_if, sched, wdec_queue, act_lane, act, dma_wfeed and dma_wrport
+were laid out under the earlier minimum port delays of 45 ps and -45 ps, and their
+figures come from ``make pnr-report-UNIT``, which timed each finished layout again
+against the current constraints, for wdec_queue also with a flop in place of a
+register-file macro's clock pin as the port reference. A unit is routed when every net
+is routed with no router DRC violation. The hold buffers are those the flow adds after
+synthesis, and for a unit routed twice also those added on the routed wires (see
+Constraints and the port timing model). Two or three units ran at a time, each with
+three threads.
 
 .. list-table:: Layout at the proof size, ``make pnr-UNIT``
    :header-rows: 1
@@ -433,7 +457,7 @@ units ran at a time, each with three threads.
      - 1,562
      - routed, every check met
      - +1,035.5 / +1,359.7
-     - +51.8 / +17.2
+     - +50.8 / +17.2
      - 13,217, 36%
      - 8 of 64 x 256
      - 40 min, 10.1 GB
@@ -442,7 +466,7 @@ units ran at a time, each with three threads.
      - 219
      - routed, every check met
      - +846.3 / +944.7
-     - +65.3 / +13.7
+     - +65.3 / +14.7
      - 1,553, 36%
      -
      - 22 min, 4.4 GB
@@ -451,7 +475,7 @@ units ran at a time, each with three threads.
      - 2,253
      - routed, every check met
      - +792.2 / +1,279.0
-     - +79.7 / +19.3
+     - +78.7 / +19.3
      - 9,530, 36%
      - 5 of 64 x 256
      - 37 min, 8.6 GB
@@ -460,7 +484,7 @@ units ran at a time, each with three threads.
      - 1,151
      - routed, every check met
      - +885.9 / +1,306.4
-     - +44.8 / +16.7
+     - +43.8 / +17.7
      - 2,177, 37%
      -
      - 24 min, 5.4 GB
@@ -469,7 +493,7 @@ units ran at a time, each with three threads.
      - 1,857
      - routed, every check met
      - +711.8 / +849.2
-     - +68.2 / +14.2
+     - +68.2 / +15.2
      - 2,685, 38%
      -
      - 45 min, 6.8 GB
@@ -478,7 +502,7 @@ units ran at a time, each with three threads.
      - 9,262
      - routed, every check met
      - +333.3 / +684.5
-     - +54.3 / +11.2
+     - +54.3 / +12.2
      - 3,563, 30%
      -
      - 120 min, 10.9 GB
@@ -486,8 +510,8 @@ units ran at a time, each with three threads.
      - 5,228, 188 and 2 after routing
      - 367
      - routed, every check met
-     - +606.0 / +1,162.0
-     - +77.8 / +11.3
+     - +572.8 / +1,156.7
+     - +91.9 / +11.3
      - 1,568, 37%
      - 4 fakeregfile_64x64 of 8.36 x 28.00 um
      - 18 min, 3.0 GB
@@ -496,7 +520,7 @@ units ran at a time, each with three threads.
      - 156
      - routed, every check met
      - +354.4 / +1,065.9
-     - +98.8 / +24.7
+     - +98.4 / +25.7
      - 2,926, 36%
      -
      - 29 min, 7.2 GB
@@ -505,7 +529,7 @@ units ran at a time, each with three threads.
      - 1,028
      - routed, every check met
      - +796.2 / +1,304.4
-     - +67.9 / +29.8
+     - +66.9 / +30.8
      - 19,210, 36%
      - 2 bnp_act_lane of 94.73 x 94.73 um
      - 49 min, 13.3 GB
@@ -514,7 +538,7 @@ units ran at a time, each with three threads.
      - 1,744
      - routed, every check met
      - +723.3 / +1,214.7
-     - +77.7 / +23.1
+     - +76.7 / +24.1
      - 2,805, 38%
      -
      - 45 min, 8.7 GB
@@ -523,19 +547,19 @@ units ran at a time, each with three threads.
      - 1,312
      - routed, every check met
      - +803.2 / +1,263.6
-     - +61.4 / +17.1
+     - +60.4 / +17.1
      - 11,284, 61%
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
 The units job_fetch, cell, wdec_unpack, wdec and dma have not been laid out on the
 current RTL and constraints. A layout of the DMA unit or of the weight decoder's parent
-needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the one-
-engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the one-engine
-RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs, which
-credited 50 ps of hold twice where two units meet), so the table below records them and
-signs off nothing of the current block. Each was routed with every check met by its own
-``make pnr-UNIT``, and ``make pnr`` has never run as one.
+needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the
+one-engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the
+one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
+which credited 50 ps of hold twice where two units meet), so the table below records
+them and signs off nothing of the current block. Each was routed with every check met by
+its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -570,15 +594,16 @@ Weight decoder from blocks
 --------------------------
 
 The two-engine decoder maps to 48,996 cells at the proof size when it is synthesized
-flat, above the 40,000 cells that the flow routes as one block. Its own logic outside
-any submodule is about half of that (the weight beat store and window of four 512-bit
-slots, the bias read-ahead and the port registers), so only the unpack stage and the
-two group queues are cut out as blocks, and the parent keeps 33,771 cells after
-synthesis with the blocks cut (the synthesis step of ``make pnr-wdec``). The request
-issuers and the step queue cannot be blocks, because their instances differ in
-parameters or take a type parameter. Moving the beat store into a module of its own
-would take the parent to about 18,000 cells.
+flat (the synthesis step of ``make pnr-wdec`` before the blocks were cut), above the
+40,000 cells that the flow routes as one block. Its own logic outside any submodule is
+about half of that (the weight beat store and window of four 512-bit slots, the bias
+read-ahead and the port registers), so only the unpack stage and the two group queues
+are cut out as blocks, and the parent keeps 33,771 cells after synthesis with the
+blocks cut (the synthesis step of ``make pnr-wdec``). The request issuers and the step
+queue cannot be blocks, because their instances differ in parameters or take a type
+parameter. Moving the beat store into a module of its own would take the parent to
+about 18,000 cells.
 
 The parent places 4 RAMs of 256 x 256, 2 of 64 x 256, the unpack block and the two
-queue blocks. It has not been placed or routed, because it needs the blocks'
-abstracts and, at its size, the machine to itself.
+queue blocks. It has not been placed or routed, because the unpack block has not been laid
+out and the parent, at its size, needs the machine to itself.
