@@ -40,10 +40,10 @@ against the last runs.
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
      - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
-       wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every check
-       met, with a worst setup WNS of +333.3 ps (sched, WC), a worst hold WNS of
-       +11.3 ps (wdec_queue, BC), and no router DRC violation or unrouted net.
-       job_fetch, cell, wdec_unpack, wdec and dma not yet laid out on them (see
+       cell, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every
+       check met, with a worst setup WNS of +333.3 ps (sched, WC), a worst hold
+       WNS of +11.3 ps (wdec_queue, BC), and no router DRC violation or unrouted
+       net. job_fetch, wdec_unpack, wdec and dma not yet laid out on them (see
        Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
        as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -429,9 +429,9 @@ Results
 
 Every unit of the first table was laid out by ``make pnr-UNIT`` at 2,500 ps on the
 current RTL, with the ports timed against the clock at the unit's own flops. opbuf,
-contain, state, mac, host_if, sched, wdec_queue, act_lane, act, dma_wfeed and dma_wrport
-were laid out under the earlier minimum port delays of 45 ps and -45 ps, and their
-figures come from ``make pnr-report-UNIT``, which timed each finished layout again
+contain, state, mac, host_if, sched, cell, wdec_queue, act_lane, act, dma_wfeed and
+dma_wrport were laid out under the earlier minimum port delays of 45 ps and -45 ps, and
+their figures come from ``make pnr-report-UNIT``, which timed each finished layout again
 against the current constraints, for wdec_queue also with a flop in place of a
 register-file macro's clock pin as the port reference. A unit is routed when every net
 is routed with no router DRC violation. The hold buffers are those the flow adds after
@@ -506,6 +506,15 @@ three threads.
      - 3,563, 30%
      -
      - 120 min, 10.9 GB
+   * - cell
+     - 34,744, 0
+     - 1,018
+     - routed, every check met
+     - +680.5 / +1,198.5
+     - +72.6 / +18.8
+     - 4,324, 36%
+     -
+     - 55 min, 9.9 GB
    * - wdec_queue
      - 5,228, 188 and 2 after routing
      - 367
@@ -552,14 +561,14 @@ three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units job_fetch, cell, wdec_unpack, wdec and dma have not been laid out on the
-current RTL and constraints. A layout of the DMA unit or of the weight decoder's parent
-needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the
-one-engine RTL). The last layouts of job_fetch, cell, wdec and dma were on the
-one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
-which credited 50 ps of hold twice where two units meet), so the table below records
-them and signs off nothing of the current block. Each was routed with every check met by
-its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
+The units job_fetch, wdec_unpack, wdec and dma have not been laid out on the current RTL
+and constraints. A layout of the DMA unit or of the weight decoder's parent needs the
+machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the one-engine RTL).
+The last layouts of job_fetch, wdec and dma were on the one-engine RTL with the earlier
+minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold
+twice where two units meet), so the table below records them and signs off nothing of
+the current block. Each was routed with every check met by its own ``make pnr-UNIT``,
+and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -570,9 +579,6 @@ its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
    * - job_fetch
      - +1,046.9 / +1,341.4
      - +56.5 / +5.2
-   * - cell
-     - +765.4 / +1,270.4
-     - +88.2 / +18.6
    * - wdec
      - +221.5 / +977.2
      - +67.5 / +5.2
