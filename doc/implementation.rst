@@ -375,15 +375,16 @@ The DMA unit's blocks are placed by hand (``syn/dma_macros.tcl``). The macro pla
 put them in three corners of the die, one write port with its bottom edge against the
 die edge, and global routing had not cleared the congestion there after more than 25
 extra iterations. That edge carries 1,013 of the write port's 1,312 pins, among them
-most of its write data in and its buffer data out to the feed, in a window 49 um wide. We stack the three blocks in
-one column in the middle of the core: the completion write port at the bottom, mirrored
-so that its bottom edge faces up, the feed above it and the state write port on top,
-with 40 um channels between them and the rest of the core height split above and below.
-The parent's cells and pins are placed by the flow around the column. A block sits on a
-grid of 1.728 um in x and 2.16 um in y, which keeps its M4 and M5 pins on the parent's
-tracks, and the rows stop 6 um from a block. The die is sized at 33% utilization with
-an aspect ratio of 1.9, which leaves the column about 30 um from the top and bottom die
-edges. Global routing then needed two extra iterations and left no overflow.
+most of its write data in and its buffer data out to the feed, in a window 49 um wide.
+We stack the three blocks in one column in the middle of the core: the completion write
+port at the bottom, mirrored so that its bottom edge faces up, the feed above it and the
+state write port on top, with 40 um channels between them and the rest of the core
+height split above and below. The parent's cells and pins are placed by the flow around
+the column. A block sits on a grid of 1.728 um in x and 2.16 um in y, which keeps its M4
+and M5 pins on the parent's tracks, and the rows stop 6 um from a block. The die is
+sized at 33% utilization with an aspect ratio of 1.9, which leaves the column about 30
+um from the top and bottom die edges. In the parent's layout on the one-engine RTL,
+global routing then needed two extra iterations and left no overflow.
 
 The write port's six RAMs are placed by hand (``syn/wrport_macros.tcl``), not by the
 macro placer. A fakeram has all its pins on one short edge, with a signal on nearly
@@ -406,23 +407,37 @@ instance. It lists the blocks among the macros placed, and fails when the blocks
 differ from those in the parent's netlist.
 
 ``act`` is routed on the abstracts of its two routed lanes with every check met (see
-Results). Its clock tree is balanced to the lanes' own insertion delay, which the lane's timing
-model carries on its clock pin, so in the layout on the one-engine RTL the parent's tree
-reached a lane's clock pin at 139 ps and the parent's own flops at up to 354 ps (the
-skew report of the final stage). The
-paths between the parent and the lanes are timed through the lanes' models at both
-corners. An abstract written before the block's clock tree would carry the clock pin of
-every flop on its clock port (643 fF on the lane), so only one written after routing is
-fit for a parent's clock tree.
+Results). Its clock tree is balanced to the lanes' own insertion delay, which the lane's
+timing model carries on its clock pin, so in the layout on the one-engine RTL the
+parent's tree reached a lane's clock pin at 139 ps and the parent's own flops at up to
+354 ps (the skew report of the final stage). The paths between the parent and the lanes
+are timed through the lanes' models at both corners. An abstract written before the
+block's clock tree would carry the clock pin of every flop on its clock port (643 fF on
+the lane), so only one written after routing is fit for a parent's clock tree.
+
+The DMA parent's register clock tree is built with a looser branch balance than the
+default (``CTS_ARGS`` with ``-clustering_unbalance_ratio 0.95`` and
+``-no_obstruction_aware``). The 512 registers that take ``m_axi_rdata`` sit in a dense
+bank by the R pins at the die edge, more sinks than the nearest ends of the H-tree take
+under the default balance, so in the first layout on the current RTL their leaf buffers
+hung off branches about 200 um away, behind two long-wire buffers, and their clock
+arrived 335 ps after the port reference flop at BC. The hold repair of the 512 input
+paths then reached the resizer's cap (11,675 buffers inserted, -155 ps left) and the
+flow stopped in CTS. With the looser balance, the same placement gives a worst hold
+slack of -55.1 ps at BC before repair, on a strobe input into the completion write
+port's hold requirement, against -263.9 ps with the default, and the hold skew falls
+from 489 ps to 211 ps. These figures come from the flow's CTS step run by hand
+(``do-4_1_cts`` with ``SKIP_CTS_REPAIR_TIMING=1``) on a copy of that run's placement, and
+timed at BC on estimated wires. The parent has not yet been laid out with this tree.
 
 Every client ``req_ready`` of the DMA unit comes from registers only. A ready that
 followed the memory-side reset within the cycle, so that no request was taken at the
 reset's first edge, would run from the ``rst_n`` and ``axi_rst_n`` inputs through the
-flush logic and the write port block to the client outputs. In the parent's placement
-that path took 1,161 ps against the 1,000 ps that the input and output delays leave
-(``cpl_wr.req_ready`` 160.7 ps short at WC). A request taken at the first edge is
-therefore answered as a bus error with the others from before the reset (Besra-NPU
-interface, Memory-side reset).
+flush logic and the write port block to the client outputs. In the parent's placement on
+the one-engine RTL that path took 1,161 ps against the 1,000 ps that the input and
+output delays leave (``cpl_wr.req_ready`` 160.7 ps short at WC). A request taken at the
+first edge is therefore answered as a bus error with the others from before the reset
+(Besra-NPU interface, Memory-side reset).
 
 Results
 =======

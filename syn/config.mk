@@ -145,6 +145,13 @@ export MACRO_ROWS_HALO_Y = 6
 # A core tall enough for the column with channels, and wide enough for the read ports.
 export CORE_UTILIZATION = 33
 export CORE_ASPECT_RATIO = 1.9
+# The 512 read data registers sit in a dense bank by the R pins, more sinks than the
+# nearest ends of the register H-tree take at the default branch balance, so their leaf
+# buffers hung off branches 200 um away and got the clock 335 ps late at BC. A looser
+# balance, and branch points placed without detours around the blocks, keep each leaf on
+# a near branch.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_obstruction_aware \
+  -clustering_unbalance_ratio 0.95
 endif
 
 # Timing repair
