@@ -4,7 +4,9 @@ set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib
 read_liberty $lib_dir/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz
 
-set sdc [read [open $root/syn/constraint.sdc]]
+set file [open $root/syn/constraint.sdc]
+set sdc [read $file]
+close $file
 if {![regexp -line {^set input_min (\S+)$} $sdc -> input_min]} {
   puts "min-launch: no input_min in syn/constraint.sdc"
   exit 1
