@@ -1896,12 +1896,11 @@ Tests, proofs and CI
        proved at small sizes (Requirements, Verification)
      - ``make ci`` (``make formal-ci``)
    * - mutation testing, the table of 88 one-line faults
-     - The timed ``make ci`` run on the current RTL ran the 87 rows before m104, with
-       the proofs at the pnr size, and passed. 77 were killed, 8 proved equivalent (m08,
-       m33, m42, m60, m72, m84, m88 and m93), 1 waived as equivalent (m68), and m101
-       survived and is listed as a known issue. m104 was added after that run, and its
-       own ``MUTANTS=m104 make mutants`` run killed it with ``dma_pnr`` (see Table
-       rules).
+     - A ``make ci`` run on the current RTL, on three cores beside layout flows, ran all
+       88 rows with the proofs at the pnr size and passed. 78 were killed (m104 by
+       ``dma_pnr``), 8 proved equivalent (m08, m33, m42, m60, m72, m84, m88 and m93), 1
+       waived as equivalent (m68), and m101 survived and is listed as a known issue. The
+       timed run on two cores ran the 87 rows before m104.
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
      - ``make ci`` (``make mutants`` with the proofs at the pnr size)
