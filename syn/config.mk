@@ -24,10 +24,9 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 # An array below the smallest macro depth stays in flops at the proof size, up to
 # 8,192 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
-# The scheduler and the DMA unit have over 6,000 pins, and the decoder's unpack block
-# 3,140 on a small die, more than a die sized by utilization has places for at the
-# default spacing of two tracks.
-ifneq ($(filter $(BNP_UNIT),sched dma wdec_unpack),)
+# The scheduler and the DMA unit have over 6,000 pins, more than a die sized by
+# utilization has places for at the default spacing of two tracks.
+ifneq ($(filter $(BNP_UNIT),sched dma),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 endif
@@ -113,6 +112,13 @@ ifeq ($(BNP_UNIT),sched)
 export CORE_UTILIZATION = 27
 endif
 
+# The decoder's unpack block keeps its 3,138 pins two tracks apart, because one track
+# apart left M4 and M5 spacing violations between neighbouring pins at the die edge.
+# Two tracks need a die about 80 um on a side.
+ifeq ($(BNP_UNIT),wdec_unpack)
+export CORE_UTILIZATION = 18
+endif
+
 # The activation unit's row inputs land beside its lanes, and their input and hold
 # buffers need more rows between a lane and the die edge than a 2 um halo leaves.
 ifeq ($(BNP_UNIT),act)
@@ -148,8 +154,8 @@ export CORE_ASPECT_RATIO = 1.9
 # The 512 read data registers sit in a dense bank by the R pins, more sinks than the
 # nearest ends of the register H-tree take at the default branch balance, so their leaf
 # buffers hung off branches 200 um away and got the clock 335 ps late at BC. A looser
-# balance, and branch points placed without detours around the blocks, keep each leaf on
-# a near branch.
+# balance, with branch points placed without detours around the blocks, cut the hold
+# skew from 489 ps to 211 ps in a CTS run by hand.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_obstruction_aware \
   -clustering_unbalance_ratio 0.95
 endif
