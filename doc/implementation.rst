@@ -12,9 +12,9 @@ Neither runs in CI, and the flow itself is not part of the repository.
 A figure below names the make target that measured it and says when it is not from the
 current RTL.
 
-A layout figure below is from a run on the current RTL and constraints unless its table
-says otherwise. The full-size synthesis figures are from the two-engine RTL before the
-last changes to the DMA's weight port and the decoder's request sizing.
+A layout figure below is of the current RTL, timed against the current constraints,
+unless it says otherwise. The full-size synthesis figures are from the two-engine RTL
+before the last changes to the DMA's weight port and the decoder's request sizing.
 
 Status
 ======
@@ -39,17 +39,19 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched,
-       cell, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every
-       check met, with a worst setup WNS of +333.3 ps (sched, WC), a worst hold
-       WNS of +11.3 ps (wdec_queue, BC), and no router DRC violation or unrouted
-       net. job_fetch, wdec_unpack, wdec and dma not yet laid out on them (see
-       Results). Each unit ran as ``make pnr-UNIT``, and ``make pnr`` has not run
-       as one.
+     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_queue,
+       act_lane, act, dma_wfeed and dma_wrport routed, each meeting every check
+       against the current constraints, with a worst setup WNS of +333.3 ps
+       (sched, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and no router
+       DRC violation or unrouted net. job_fetch and wdec not yet laid out on it,
+       and the first layouts of wdec_unpack (6 router DRC violations at its pins)
+       and dma (stopped in CTS) on it failed (see Results). Each unit ran as
+       ``make pnr-UNIT`` and was timed again by ``make pnr-report-UNIT``, and
+       ``make pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
-     - ``make pnr-UNIT`` for each unit
+     - ``make pnr-UNIT`` for each unit, timed again by ``make pnr-report-UNIT``
 
 Synthesis
 =========
@@ -456,7 +458,7 @@ synthesis, and for a unit routed twice also those added on the routed wires (see
 Constraints and the port timing model). Two or three units ran at a time, each with
 three threads.
 
-.. list-table:: Layout at the proof size, ``make pnr-UNIT``
+.. list-table:: Layout at the proof size, ``make pnr-UNIT`` and ``make pnr-report-UNIT``
    :header-rows: 1
    :widths: 10 12 7 16 12 12 13 10 8
 
@@ -578,8 +580,12 @@ three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units job_fetch, wdec_unpack, wdec and dma have not been laid out on the current RTL
-and constraints. A layout of the DMA unit or of the weight decoder's parent needs the
+The units job_fetch and wdec have not been laid out on the current RTL and constraints.
+The first layout of wdec_unpack on them finished with 6 router DRC violations, all
+between neighbouring pins at the die edge (a short and end-of-line keep-outs between two
+M4 pins, and M5 spacing between the clock pin and its neighbours), and its pins are now
+two tracks apart on a larger die. The first layout of dma stopped in CTS (see Blocks of
+act, dma and wdec). A layout of the DMA unit or of the weight decoder's parent needs the
 machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the one-engine RTL).
 The last layouts of job_fetch, wdec and dma were on the one-engine RTL with the earlier
 minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold

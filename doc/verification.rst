@@ -697,14 +697,15 @@ stream inactive, against a memory model with a fixed latency and back-pressure o
 channel. From the first edge after reset it fails on any X or Z on a valid, a ready or
 the interrupt, and at the end it compares the whole memory image with the one that the
 compressor's integer model predicts. ``make gate-rtl`` runs the same bench on the RTL in
-Verilator with ``BNP_ASAP7_MACROS``, our models of the macros and the bound checkers,
-so the group queues run on the register-file model under their collision check. The
-case's charge is computed over two engines. Note that the script is the gate bench's own, not one of the top-level tests.
-``make gate`` takes the netlist of the pnr flow's synthesis, runs that synthesis first
-when the netlist is missing, or takes the one that ``GATE_NETLIST`` names. The last run
-of ``make gate``, on the one-engine RTL, took 20 minutes for that synthesis and 11
-minutes for the rest, and Icarus needed 10.4 GB to compile the netlist, so it is not run
-beside a large layout.
+Verilator with ``BNP_ASAP7_MACROS``, our models of the macros and the bound checkers, so
+the group queues run on the register-file model under their collision check. The case's
+charge is computed over two engines. Note that the script is the gate bench's own, not
+one of the top-level tests. ``make gate`` takes the netlist that ``GATE_NETLIST`` names,
+or runs the pnr flow's synthesis, which the flow skips while its netlist is newer than
+the RTL (the old netlist is removed when ``rtl/full.f`` or ``syn/config.mk`` is newer).
+The last run of ``make gate``, on the one-engine RTL, took 20 minutes for that synthesis
+and 11 minutes for the rest, and Icarus needed 10.4 GB to compile the netlist, so it is
+not run beside a large layout.
 
 Proofs
 ======
@@ -1535,8 +1536,8 @@ the second engine was added, and has not been measured again. A figure marked
 "before the page cut" was measured with two engines before the weight decoder's
 requests were cut at 4 KB pages, the last change to the RTL. Every other figure is from
 the timed ``make ci`` run on the current RTL (CI time, below), and its row names
-``make ci`` with the test or target inside it that gave the figure, unless the row names
-another run. A miss is marked as one in the result.
+``make ci`` with the test or target inside it that gave the figure, unless the row or
+its section names another run. A miss is marked as one in the result.
 
 Performance
 -----------
@@ -1545,8 +1546,8 @@ The step rates of the two engines are in one table. Each test runs steps of two 
 back to back at full size, 256 cycles of latency and no back-pressure, and prints the
 figure per step, the step's charge and its read beats (the table of top-level tests
 gives how they are timed). The bound of the last three is 5% above the larger of the
-charge and the read beats (Besra-NPU interface, Limits). Each test runs alone as
-``make test-NAME``, and every row is from its run in the coverage build of the timed
+charge and the read beats (Besra-NPU interface, Limits). Each test can also be run alone
+as ``make test-NAME``. Every row is from its run in the coverage build of the timed
 ``make ci``, on the current RTL with the group queues in register-file macros and the
 loader's prefetch limit for short rows (Besra-NPU architecture, Row engines and
 Operand-half allocation).

@@ -73,8 +73,8 @@ make ci
 ```
 
 `make ci` runs lint, elaboration, the proofs, the `make test` suite with coverage and
-the mutation table, and fails if any of them fails. It has to finish within 90 minutes
-on a two-core machine. Synthesis and layout use the OpenROAD flow on ASAP7 in
+the mutation table, and fails if any of them fails. It is meant to finish within 90
+minutes on a two-core machine, which it misses today (see Results). Synthesis and layout use the OpenROAD flow on ASAP7 in
 `$FLOW_HOME` and run outside CI.
 
 | target | what it runs |
@@ -111,25 +111,25 @@ the test suite of the timed `make ci` run on the current RTL.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 59,907 cycles, bit-exact | at most 64,000 cycles | `make test-ref_step_latency` |
-| the same against the requirement | 59,792 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make test-ref_step` |
-| reference steps at INT8 | 40,619 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8` |
-| the same with every buffer 704 bytes past a 4 KB boundary | 40,680 cycles per step, bit-exact | at most 44,000 | `make test-rate_ref_int8_offset` |
-| reference steps, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make test-rate_ref_int4` |
-| dense INT4 LSTM, rows of 1,024 columns | 65,672 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make test-rate_lstm_dense` |
-| GRU, rows of four groups | 5,567 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make test-rate_gru` |
-| FC, rows of one group | 2,049 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make test-rate_fc` |
-| reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make test-bandwidth` |
+| reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 59,907 cycles, bit-exact | at most 64,000 cycles | `make ci` (test `ref_step_latency`) |
+| the same against the requirement | 59,792 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make ci` (test `ref_step`) |
+| reference steps at INT8 | 40,619 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8`) |
+| the same with every buffer 704 bytes past a 4 KB boundary | 40,680 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8_offset`) |
+| reference steps, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make ci` (test `rate_ref_int4`) |
+| dense INT4 LSTM, rows of 1,024 columns | 65,672 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make ci` (test `rate_lstm_dense`) |
+| GRU, rows of four groups | 5,567 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make ci` (test `rate_gru`) |
+| FC, rows of one group | 2,049 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make ci` (test `rate_fc`) |
+| reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
 | `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks time out, at 300 s in the timed `make ci` run and at 1,200 s under `make formal` before the decoder's page cut (known issues). | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
-| CI time on two cores | 134.5 minutes, passed, on two cores (taskset -c 0,1) beside two layout flows, with 15,424 s of processor time, so a miss of the 90 minutes (stages in Besra-NPU verification, Results; known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| CI time on two cores | 134.5 minutes, passed, on two cores (taskset -c 0,1) beside two layout flows, with 15,424 s of processor time, so a miss of the 90 minutes (stages in Besra-NPU verification, Results, and known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 97.9% of lines or more and at least 95.5% of branches, 137 of 137 bins hit, in the timed `make ci` run on the current RTL | 90% of lines and branches, and the cover points | `make coverage` |
 | mutation testing, 88 faults | 78 killed (m104 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in a `make ci` run on the current RTL on three cores | every survivor killed or proved equivalent, at most two waived | `make ci` |
-| accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL; 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
+| accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL. Earlier, 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt, before the last changes to the DMA's weight port and the decoder's request sizing | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
-| layout at 400 MHz | on the current RTL and constraints, opbuf, contain, state, mac, host_if, sched, cell, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed with every check met, worst setup +333.3 ps (sched, WC), worst hold +11.3 ps (wdec_queue, BC). job_fetch, wdec_unpack, wdec and dma not yet laid out on them; wdec_unpack was never laid out before, and the last layouts of the others, on the one-engine RTL with the earlier minimum port delays, met every check | every unit routed with every check met | `make pnr-UNIT` for each unit |
+| layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +333.3 ps (sched, WC), worst hold +11.3 ps (wdec_queue, BC). job_fetch and wdec not yet laid out on it, and the first layouts of wdec_unpack (6 router DRC violations at its pins) and dma (stopped in CTS) on it failed (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` |
 
 ## Known issues
 
