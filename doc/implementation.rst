@@ -174,10 +174,12 @@ below the smallest macro depth stay in flops. The job fetcher's layer table and 
 weight decoder's bias buffer are shallower than that depth at the proof size, so their
 RAMs are padded to 64 entries and are macros there as in the full build. The die is
 sized at 35% utilization with an aspect ratio of 1, and cells are placed at a density of
-0.60. The scheduler, the DMA unit and the decoder's unpack block place their pins one
-track apart, because their 9,262, 6,159 and 3,140 pins do not fit a die sized by
-utilization at the default of two. The scheduler's die is also sized at 27%
-utilization, because its pins need a die about 111 um on a side.
+0.60. The scheduler and the DMA unit place their pins one track apart, because their
+9,262 and 6,159 pins do not fit a die sized by utilization at the default of two. The
+scheduler's die is also sized at 27% utilization, because its pins need a die about
+111 um on a side. The decoder's unpack block keeps its 3,138 pins two tracks apart on a
+die sized at 18% utilization, because one track apart left spacing violations between
+neighbouring pins at its die edge (see Results).
 
 The RTL keeps each unit small at the proof size by holding in macro RAMs what a chip
 would hold in RAM and by sharing what one copy serves at the specified rate. The job
