@@ -433,8 +433,9 @@ port's hold requirement, against -263.9 ps with the default, and the hold skew f
 from 489 ps to 211 ps. These figures come from the flow's CTS step run by hand
 (``do-4_1_cts`` with ``SKIP_CTS_REPAIR_TIMING=1``) on a copy of that run's placement, and
 timed at BC on estimated wires. Run with its hold repair, the same step then inserted
-2,671 hold buffers and reached the 10 ps margin. The parent has not yet been laid out
-with this tree.
+2,671 hold buffers and reached the 10 ps margin. A fresh ``make pnr-dma`` with this tree
+then passed CTS with 2,704 hold buffers at the 10 ps margin and global routing with no
+overflow. Its detailed routing has not run.
 
 Every client ``req_ready`` of the DMA unit comes from registers only. A ready that
 followed the memory-side reset within the cycle, so that no request was taken at the
