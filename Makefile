@@ -83,11 +83,14 @@ PNR_WORK = $(abspath $(BUILD)/pnr)
 # Full size, synthesis and timing only, then the figures of syn/report
 SYNTH_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config_synth.mk WORK_HOME=$(SYNTH_WORK)
 
+# A variable of the flow's config, as a shell command substitution: $(call flow_var,FLOW,NAME)
+flow_var = $$($(1) -s print-$(2) | sed -n 's/^$(2): //p')
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(SYNTH_FLOW) synth
 	@set -o pipefail; \
-	libs=$$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p') || exit 1; \
+	libs=$(call flow_var,$(SYNTH_FLOW),LIB_FILES) || exit 1; \
 	syn/report $(SYNTH_WORK) bnp_full $$libs
 
 # The earliest change at a unit input against the minimum input delay of the
@@ -121,8 +124,7 @@ PNR_SIGNOFF = $(PNR_WORK)/$*/signoff.txt
 
 # Abstract and stamp of each block of a parent
 PNR_BLOCK_CHECK = set -o pipefail; rm -f $(PNR_SIGNOFF); \
-  files=$$($(PNR_FLOW) -s print-BNP_BLOCK_ABSTRACT | sed -n 's/^BNP_BLOCK_ABSTRACT: //p') || \
-    exit 1; \
+  files=$(call flow_var,$(PNR_FLOW),BNP_BLOCK_ABSTRACT) || exit 1; \
   for file in $$files; do \
     block=$${file\#$(PNR_WORK)/}; block=$${block%%/*}; stamp=$(PNR_WORK)/$$block/signoff.txt; \
     test -f $$file || { echo "pnr $*: no $$file, run make pnr-$$block first"; exit 1; }; \
@@ -133,8 +135,8 @@ PNR_BLOCK_CHECK = set -o pipefail; rm -f $(PNR_SIGNOFF); \
 # Figures and sign-off stamp of a finished layout
 PNR_REPORT = set -o pipefail; rm -f $(PNR_SIGNOFF); \
   test -d $(PNR_WORK)/$* || { echo "pnr $*: no $(PNR_WORK)/$*, run make pnr-$* first"; exit 1; }; \
-  wc=$$($(PNR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') || exit 1; \
-  bc=$$($(PNR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p') || exit 1; \
+  wc=$(call flow_var,$(PNR_FLOW),WC_LIB_FILES) || exit 1; \
+  bc=$(call flow_var,$(PNR_FLOW),BC_LIB_FILES) || exit 1; \
   echo "pnr $*:"; \
   syn/report --pnr $(PNR_WORK)/$* bnp_$* "$$wc" "$$bc" | tee $(PNR_SIGNOFF).new || \
     { rm -f $(PNR_SIGNOFF).new; exit 1; }; \
