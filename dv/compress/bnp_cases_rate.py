@@ -23,6 +23,7 @@ RATE_CASES = {
 # of bytes past a 4 KB boundary in place of on one
 PLACED_CASES = {
     "rate_ref_int8_offset": ("rate_ref_int8", 704),
+    "rate_gru_offset": ("rate_gru", 960),
 }
 
 

@@ -96,6 +96,9 @@ module bnp_axi_mem (
   bit ar_closed = 0;
   // Extra latency of every read burst of an ID, on top of the drawn one
   int read_delay[IDS] = '{default: 0};
+  // Ready reads are served oldest first, burst by burst, in place of a random ready ID
+  // for every beat
+  bit read_in_order = 0;
   // Latencies, back-pressure and the order of ready IDs come from this stream alone
   bnp_random stream = new(64'h6D65_6D00_0000_0001);
 
@@ -351,6 +354,12 @@ module bnp_axi_mem (
     end
     if (candidates.size() == 0) return;
     id = candidates[stream.range(candidates.size() - 1)];
+    if (read_in_order) begin
+      id = candidates[0];
+      foreach (candidates[index]) begin
+        if (read_queue[candidates[index]][0].ready_cycle < read_queue[id][0].ready_cycle) id = candidates[index];
+      end
+    end
     if (read_id_last >= 0 && id != read_id_last && read_queue[read_id_last].size() != 0 &&
         read_queue[read_id_last][0].beat != 0) begin
       interleaved_beats++;

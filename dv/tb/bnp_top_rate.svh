@@ -29,6 +29,9 @@ typedef struct {
 } rate_result_t;
 
 port_totals_t port_totals;
+
+// Set by a test, or by +rate_in_order, for a memory that serves reads oldest first
+bit rate_in_order = 0;
 int port_reads_open[RATE_READ_IDS];
 int port_reads_peak[RATE_READ_IDS];
 
@@ -180,6 +183,8 @@ task automatic rate_measure(string name, longint target, output rate_result_t re
   mem.latency_min = latency;
   mem.latency_max = latency;
   mem.backpressure_pct = 0;
+  mem.read_in_order = rate_in_order || $test$plusargs("rate_in_order");
+  if (mem.read_in_order) $display("%s: the memory serves ready reads oldest first", name);
   reset_block();
   check_identity();
   setup_all_tenants();
