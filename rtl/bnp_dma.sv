@@ -519,7 +519,7 @@ module bnp_dma
       .rd_head_beats_m1(rd_head_beats_m1),
       .rd_head_tenant  (rd_head_tenant),
       .rd_grant        (rd_grant),
-      .r_done          (|r_done),
+      .r_done          (r_done),
       .wr_offer        (wr_offer),
       .wr_head_addr    (wr_head_addr),
       .wr_head_beats_m1(wr_head_beats_m1),

@@ -1,7 +1,9 @@
 // Address and denial arbitration of the DMA. Read addresses go out at one burst per
-// cycle with the weight stream first and the other clients in turn, write addresses
-// alternate between the two write clients, and each channel keeps its outstanding
-// count under the AXI limit. The burst and denial events for the counters leave here.
+// cycle. The weight stream goes first until it has WGT_FIRST_READS bursts in flight, the
+// other read clients then go in turn, and the weight stream takes the reads they leave.
+// Write addresses alternate between the two write clients, and each channel keeps its
+// outstanding count under the AXI limit. The burst and denial events for the counters
+// leave here.
 module bnp_dma_issue
   import bnp_pkg::*;
 #(
@@ -19,7 +21,7 @@ module bnp_dma_issue
     input  logic [RD_CLIENTS-1:0][            BURST_W-1:0] rd_head_beats_m1,
     input  logic [RD_CLIENTS-1:0][           TENANT_W-1:0] rd_head_tenant,
     output logic [RD_CLIENTS-1:0]                          rd_grant,
-    input  logic                                           r_done,
+    input  logic [RD_CLIENTS-1:0]                          r_done,
 
     // write clients
     input  logic [WR_CLIENTS-1:0]                          wr_offer,
@@ -52,21 +54,27 @@ module bnp_dma_issue
   localparam int READS_W = $clog2(AXI_MAX_READS) + 1;
   localparam int WRITES_W = $clog2(AXI_MAX_WRITES) + 1;
 
-  // read address arbitration, weight stream first
+  // Read address arbitration. The decoder fetches weights far ahead, while a step
+  // waits on its operand, state and bias loads, so once the weight stream holds
+  // WGT_FIRST_READS bursts a waiting load goes before it.
   logic [   READS_W-1:0] reads_open;
+  logic [   READS_W-1:0] weight_open;
   logic                  ar_open;
+  logic [RD_CLIENTS-1:0] other_offer;
   logic                  weight_first;
   logic [RD_CLIENTS-1:0] rotate_grant;
 
   assign ar_open = bus_up && !quiet && ar_free && (reads_open < READS_W'(AXI_MAX_READS));
-  assign weight_first = rd_offer[CL_WEIGHT];
+  assign other_offer = rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT);
+  assign weight_first = rd_offer[CL_WEIGHT] &&
+      ((weight_open < READS_W'(WGT_FIRST_READS)) || (other_offer == '0));
 
   bnp_dma_rr #(
       .N(RD_CLIENTS)
   ) u_read_rr (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT)),
+      .request(other_offer),
       .enable (ar_open && !weight_first),
       .grant  (rotate_grant)
   );
@@ -98,9 +106,11 @@ module bnp_dma_issue
 
   always_ff @(posedge clk) begin
     if (!bus_up) begin
-      reads_open <= '0;
+      reads_open  <= '0;
+      weight_open <= '0;
     end else begin
-      reads_open <= reads_open + READS_W'(ar_load) - READS_W'(r_done);
+      reads_open  <= reads_open + READS_W'(ar_load) - READS_W'(|r_done);
+      weight_open <= weight_open + READS_W'(rd_grant[CL_WEIGHT]) - READS_W'(r_done[CL_WEIGHT]);
     end
   end
 

@@ -28,8 +28,11 @@ module bnp_dma_sva
     input logic                  aw_load,
     input logic [           5:0] reads_open,
     input logic [           4:0] writes_open,
+    input logic [RD_CLIENTS-1:0] rd_offer,
     input logic [RD_CLIENTS-1:0] rd_grant,
     input logic [WR_CLIENTS-1:0] wr_grant,
+    input logic                  ar_open,
+    input logic [           5:0] weight_open,
     input logic [   TENANTS-1:0] tenant_flush,
     input logic [  TENANT_W-1:0] ar_tenant,
     input logic [  TENANT_W-1:0] aw_tenant,
@@ -124,6 +127,24 @@ module bnp_dma_sva
   a_wr_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant));
 
+  // Read arbitration. An open read goes to some offer, the weight stream goes first
+  // below its share, and above it passes no waiting load.
+  logic [RD_CLIENTS-1:0] other_offer;
+  assign other_offer = rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT);
+
+  a_read_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_open && rd_offer != '0 |-> rd_grant != '0);
+  a_read_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & ~rd_offer) == '0);
+  a_weight_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_open && rd_offer[CL_WEIGHT] && weight_open < 6'(WGT_FIRST_READS) |-> rd_grant[CL_WEIGHT]);
+  a_weight_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_grant[CL_WEIGHT] && other_offer != '0 |-> weight_open < 6'(WGT_FIRST_READS));
+  a_weight_open :
+  assert property (@(posedge clk) disable iff (!rst_n) weight_open <= reads_open);
+
   // no burst of a tenant in reset is issued
   a_flush_ar :
   assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !tenant_flush[ar_tenant]);
@@ -158,8 +179,11 @@ bind bnp_dma bnp_dma_sva u_sva (
     .aw_load(aw_load),
     .reads_open(u_issue.reads_open),
     .writes_open(u_issue.writes_open),
+    .rd_offer(rd_offer),
     .rd_grant(rd_grant),
     .wr_grant(wr_grant),
+    .ar_open(u_issue.ar_open),
+    .weight_open(u_issue.weight_open),
     .tenant_flush(dmactl.tenant_flush),
     .ar_tenant(u_issue.ar_tenant),
     .aw_tenant(aw_tenant),

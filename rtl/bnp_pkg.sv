@@ -112,6 +112,9 @@ package bnp_pkg;
   localparam int BIAS_ROWS_PER_BEAT = AXI_DATA_W / (2 * ACC_W);
   localparam int WBUF_BEATS = 512;
   localparam int WGT_MAX_BURSTS = 24;
+  // Weight bursts in flight below which the weight stream goes before the other read
+  // clients, half the 16 that carry one beat a cycle over 256 cycles of latency
+  localparam int WGT_FIRST_READS = 8;
   localparam int BBUF_BEATS = 32;
   localparam int BIAS_MAX_BEATS = 8;
   // Bias bursts in flight, taken from the reads the weight stream leaves to the others

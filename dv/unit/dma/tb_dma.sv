@@ -1659,6 +1659,14 @@ module tb_dma;
     wait_drained("saturation", 400000);
     check_phase("saturation");
     if (max_reads != AXI_MAX_READS) fail($sformatf("reads outstanding peaked at %0d", max_reads));
+
+    // The weight stream alone fills every read, where with the others offering it
+    // leaves them theirs
+    max_weight = 0;
+    start_traffic(0, 0);
+    reqs_left[CL_WEIGHT] = 60;
+    wait_drained("weight saturation", 400000);
+    check_phase("weight saturation");
     if (max_weight != AXI_MAX_READS) fail($sformatf("weight reads peaked at %0d", max_weight));
     if (max_writes != AXI_MAX_WRITES)
       fail($sformatf("writes outstanding peaked at %0d", max_writes));
