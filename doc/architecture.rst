@@ -472,9 +472,9 @@ with its other bursts.
 Every client cuts its own bursts, but the window check is shared. The five read
 clients share one check and the two write clients another, and each check takes one
 burst per cycle, which is the rate of its address channel. The read check serves the
-weight stream first and the other read clients in turn, as the read address channel
-does. A picked burst is compared with a copy of its tenant's four windows taken in
-the cycle it was picked, so a window write applies to every burst picked after it.
+weight stream first and the other read clients in turn. A picked burst is compared
+with a copy of its tenant's four windows taken in the cycle it was picked, so a window
+write applies to every burst picked after it.
 
 On the write side, the feed reads the beats of each accepted burst from its client's
 buffer in address order. The write feed and the two write ports are laid out as
@@ -497,8 +497,15 @@ their way, and the fourth place covers a read that waits for its bank's turn aft
 interconnect held ``WREADY`` low, so the beats of a burst still follow each other
 without a gap. A beat reaches ``WDATA`` four cycles after its read is decided.
 
-The weight stream has first call on the read port while its buffer has room. At a
-round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
+The read address channel gives the weight stream its first eight bursts in flight
+(``WGT_FIRST_READS``) ahead of everything else. Past eight, a waiting descriptor, bias,
+operand or state read goes first, the waiting clients take turns, and the weight stream
+takes every read they leave. The decoder fetches weights far ahead, but a step cannot
+start without its operand, state and bias loads, so these loads do not queue behind
+weight bursts (DR-26 in Design review). Eight bursts of 16 beats still carry 0.45 beat
+per cycle over the round trip, so the weight stream keeps moving while the others load.
+
+At a round trip of about 286 cycles (256 of latency, 23 beats at 30% backpressure and a
 few in the DMA), one beat per cycle for both engines needs 18 bursts in flight, and
 the decoder keeps up to 24, which its 512-beat buffer holds. The DMA's weight port
 takes as many bursts as the master has reads (32), so the decoder's limit governs.

@@ -117,10 +117,11 @@ unit test named here runs at the pnr size under ``make test`` and at full size u
        cycle against 0.5 needed, and a fair share of the read port while operands
        load gives 0.175, so the reference step takes about 85,700 cycles.
      - high
-     - The weight stream has first call on the read port while its buffer has room,
-       with up to 24 bursts in flight, which the DMA's weight port carries in full.
-     - ``dma`` unit test (weight priority, 32 weight reads in flight); top-level ``ref_step``
-       and ``bandwidth``
+     - The weight stream goes first on the read port up to eight bursts in flight and
+       takes every read that the other clients leave, with up to 24 bursts in flight,
+       which the DMA's weight port carries in full (DR-26).
+     - ``dma`` unit test (32 weight reads in flight with the weight stream alone);
+       top-level ``ref_step`` and ``bandwidth``
    * - DR-12
      - Plain deficit round robin with one step per pick gives the round A B C D A B
        A B A A A A, and A's share over a sliding 200,000-cycle window reaches 55.3%,
@@ -204,8 +205,9 @@ a deadlock between the engines, a break of order at the deal and merge points, o
 on an operand half. The five findings of that review are about rates and register
 space, and the plan carries each fix. The plan's review (Design review of the architecture plan,
 section Second row engine) numbers them DR-14 to DR-18. They are DR-20 to DR-24 here,
-because this document had already used DR-14 to DR-19. DR-25 was not in the plan's
-review and was found by ``rate_fc``.
+because this document had already used DR-14 to DR-19. DR-25 and DR-26 were not in the
+plan's review. ``rate_fc`` found DR-25, and a GRU step with its buffers off 4 KB
+boundaries found DR-26.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +227,8 @@ review and was found by ``rate_fc``.
      - high
      - The bias buffer holds 32 beats in bursts of up to 8, in the same 64-word RAM.
        Bias bursts are among the eight reads left outside the weight cap.
-     - top-level ``rate_gru`` (5,410 cycles per step against a bound of 5,578) and
-       ``rate_fc`` (2,049 against 2,150)
+     - top-level ``rate_gru`` (5,420 cycles per step against a bound of 5,578) and
+       ``rate_fc`` (2,047 against 2,150)
    * - DR-21
      - If both groups of a cycle are cut from one INT4 beat, the decoder gives two
        groups and then one, 1.5 groups per cycle. The 73,728 groups of the INT4
@@ -276,5 +278,20 @@ review and was found by ``rate_fc``.
        three row credits. A load behind a running step keeps one more request for each
        group by which that step's longest rows fall short of ``ACT_CHUNKS``, four behind
        one-group rows at full size (Besra-NPU architecture, Operand-half allocation).
-     - top-level ``rate_fc`` (2,049 cycles per step against a bound of 2,150);
+     - top-level ``rate_fc`` (2,047 cycles per step against a bound of 2,150);
        ``opbuf`` unit test (the prefetch limit of each row length)
+   * - DR-26
+     - With the weight stream first on every read that frees, it holds up to 24 of the
+       master's 32 reads, and a GRU step of four-group rows (operand and state reads
+       2,048 of its 5,312 beats) loads the next step's operands late. Then the weight
+       buffer fills while the array waits, the weight reads stop, and the read port
+       idles for about a round trip each step. With every buffer 960 bytes past a 4 KB
+       boundary and a memory that serves reads oldest first, the step took 5,671 cycles
+       against a bound of 5,578.
+     - high
+     - The weight stream goes first only up to eight bursts in flight
+       (``WGT_FIRST_READS``). Past that a waiting read of another client goes first,
+       and the weight stream takes the reads that are left.
+     - top-level ``rate_gru_offset`` (the case, against its bound of 5,578) and the
+       other rate tests; checker ``bnp_dma_sva`` (the weight stream passes no waiting
+       read past its share)

@@ -404,12 +404,14 @@ run the last two alone. The others run at the pnr size.
        cycles from doorbell to interrupt and the step's traffic, ``ref_step_latency``
        the 64,000 cycles of two engines.
    * - ``rate_ref_int8``, ``rate_ref_int8_offset``, ``rate_ref_int4``,
-       ``rate_lstm_dense``, ``rate_gru``, ``rate_fc``
+       ``rate_lstm_dense``, ``rate_gru``, ``rate_gru_offset``, ``rate_fc``
      - steps back to back at 256-cycle latency without back-pressure: the reference
        step at INT8, the same with every buffer 704 bytes past a 4 KB boundary, the
        reference step with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells),
-       a GRU with rows of four groups (512 inputs, 512 cells, INT8) and an FC layer of
-       1,024 one-group rows on 512 inputs. A test runs two jobs of a few frames on
+       a GRU with rows of four groups (512 inputs, 512 cells, INT8), the same GRU with
+       every buffer 960 bytes past a 4 KB boundary and a memory that serves ready reads
+       oldest first, and an FC layer of 1,024 one-group rows on 512 inputs. The memory
+       of the others picks a random ready ID for every beat. A test runs two jobs of a few frames on
        different stream groups, then two jobs of more frames, each batch timed from its
        doorbell to the AW of its last completion record. The figure per step is the
        difference of the two times over the difference of their steps, so the start and
@@ -421,7 +423,7 @@ run the last two alone. The others run at the pnr size.
        and peak bursts outstanding of each read ID). Every job is bit-exact, and the
        bound is checked last (see Performance for each test's bound). ``+rate_latency=N``
        runs a probe at another latency, which the test prints as outside the targets'
-       conditions.
+       conditions, and ``+rate_in_order`` has the memory serve reads oldest first.
    * - ``multi_layer``, ``gru``, ``int4``
      - layer types and formats, bit-exact
    * - ``formats``, ``formats_full``
@@ -1198,9 +1200,9 @@ loader's prefetch count that no legal step reaches (lines 462-463 and 468 of
 Mutation testing
 ================
 
-``dv/mutants/table.tsv`` holds 88 deliberate test bugs. Each row is a one-line fault in
+``dv/mutants/table.tsv`` holds 89 deliberate test bugs. Each row is a one-line fault in
 the RTL, given as its file, line, old text, new text and the test that must catch it,
-with its unit and its class (45 control, 43 datapath). No row is ever applied to the RTL
+with its unit and its class (46 control, 43 datapath). No row is ever applied to the RTL
 itself. ``dv/mutants/run`` applies each row to its own copy of the repository, has slang
 elaborate the copy at both sizes, and runs the row's test there. For a top-level test
 the copy's bench holds only that test's body, which builds several times faster. A
@@ -1235,7 +1237,7 @@ control logic and half in the datapath, and picks each line's fault from a fixed
 operators in order of preference (comparisons, logical and bitwise operators, plus and
 minus, single-bit constants and negation). The table is committed before any run of its
 rows, and later draws only add rows. It holds two sets of 30, the third set of 20
-above, the seven rows brought back (below) and one row set by hand. The first set names
+above, the seven rows brought back (below) and two rows set by hand. The first set names
 each unit's own unit test as the killer, and the second set (``draw --second``) draws
 over the files the first left out, treats the shared step queue as a unit, and names a
 top-level test at the pnr size. A row's killer was set by hand before the run where
@@ -1245,16 +1247,24 @@ m46, m48, m59). m54 is killed by ``addr_carry``, a test written for it.
 
 Rows of a fourth kind are set by hand, not drawn. Such a row puts back a fault that was
 found in the design and mended, and names a test that catches it on the current RTL.
-m104 is the only one so far. It gives the DMA unit's weight read port an in-flight
-limit of ``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS``
-is meant (``.INFLIGHT`` on line 272 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
+There are two. m104 gives the DMA unit's weight read port an in-flight limit of
+``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS`` is meant
+(``.INFLIGHT`` on line 272 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
 with every buffer off 4 KB boundaries, the fault held the weight stream to 16 bursts in
 flight and a step of ``rate_ref_int8_offset`` took 49,880 cycles against the limit of
 44,000. Planted on the current RTL, after the decoder's page cut, the same fault lets
-that test pass at 41,415 cycles a step, and ``rate_gru`` passes too (known issue
-rate-offset-fault). ``dma_pnr`` kills it, because its saturation phase requires the
-weight reads in flight to peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. Its own
-``MUTANTS=m104 make mutants`` run killed it in 49 s.
+that test pass at 41,410 cycles a step, and ``rate_gru`` and ``rate_gru_offset`` pass
+too (known issue rate-offset-fault). ``dma_pnr`` kills it, because its weight saturation
+phase, in which the weight stream alone offers, requires the weight reads in flight to
+peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. A ``dv/mutants/run m104`` run
+killed it in 41 s.
+
+m105 puts back the read arbitration that gave the weight stream every read that freed
+(``WGT_FIRST_READS`` replaced by ``AXI_MAX_READS`` in ``rtl/bnp_dma_issue.sv``). On the
+RTL before the mend ``rate_gru_offset`` took 5,671 cycles a step against its bound of
+5,578. Planted on the current RTL, the DMA checker's assertion that the weight stream
+passes no waiting read above its share stops the same test first, so m105 names
+``rate_gru_offset``. A ``dv/mutants/run m105`` run killed it in 92 s.
 
 Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
 m65) name the unit test of their unit, the pnr-size one where there are two, in place
@@ -1569,15 +1579,15 @@ Operand-half allocation).
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 40,619
-     - met, bit-exact, 0.3% above the read beats
+     - 40,578
+     - met, bit-exact, 0.2% above the read beats
    * - ``rate_ref_int8_offset``
      - the same with every buffer 704 bytes past a 4 KB boundary, 1 and 4
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 40,680
-     - met, bit-exact, 0.4% above the read beats
+     - 40,576
+     - met, bit-exact, 0.2% above the read beats
    * - ``rate_ref_int4``
      - the same with INT4 gate and projection matrices, 1 and 4
      - 36,864
@@ -1597,26 +1607,37 @@ Operand-half allocation).
      - 3,072
      - 5,312
      - 5,578
-     - 5,567
-     - met, bit-exact, 4.8% above the read beats
+     - 5,420
+     - met, bit-exact, 2.0% above the read beats
+   * - ``rate_gru_offset``
+     - the same with every buffer 960 bytes past a 4 KB boundary and a memory that
+       serves ready reads oldest first, 2 and 10
+     - 3,072
+     - 5,312
+     - 5,578
+     - 5,335
+     - met, bit-exact, 0.4% above the read beats
    * - ``rate_fc``
      - FC layer of 1,024 one-group rows at INT8 on 512 inputs, 2 and 18
      - 2,048
      - 1,152
      - 2,150
-     - 2,049
-     - met, bit-exact, 0.05% above the charge
+     - 2,047
+     - met, bit-exact, 0.05% below the charge
 
-At 40,619 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
+At 40,578 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
 8,000 steps a second) need 325 M of the 400 M cycles, and the 40,512 read beats of a
 step come to 20.74 GB/s of the port's 25.6 GB/s. ``rate_ref_int8`` prints both.
 
 The targets apply wherever the buffers are placed, because the memory formats ask
-only for 64-byte alignment (Besra-NPU interface, Memory formats). The other rate cases
-start the weights, biases and regions on 4 KB boundaries, and ``rate_ref_int8_offset``
-starts every buffer, rings and descriptors included, 704 bytes (11 beats) past one. No
-other offset is run. At 400 cycles of read latency, outside the targets' conditions,
-``rate_ref_int8_offset`` takes 42,863 cycles a step on the current RTL, and
+only for 64-byte alignment (Besra-NPU interface, Memory formats), and whatever order
+the memory serves its ready reads in. The other rate cases start the weights, biases
+and regions on 4 KB boundaries, ``rate_ref_int8_offset`` starts every buffer, rings and
+descriptors included, 704 bytes (11 beats) past one, and ``rate_gru_offset`` 960 bytes
+(15 beats) past one, with a memory that serves reads oldest first. Under that memory a
+GRU step had waited on its operand loads behind the weight stream (DR-26 in Design
+review). At 400 cycles of read latency, outside the targets' conditions,
+``rate_ref_int8_offset`` takes 42,732 cycles a step on the current RTL, and
 ``rate_ref_int8`` took 42,840 before the page cut, both with the decoder's 384 weight
 beats outstanding. Both figures come from runs of the test's simulation with
 ``+rate_latency=400`` given by hand, which no make target passes.
