@@ -227,7 +227,7 @@ boundaries found DR-26.
      - high
      - The bias buffer holds 32 beats in bursts of up to 8, in the same 64-word RAM.
        Bias bursts are among the eight reads left outside the weight cap.
-     - top-level ``rate_gru`` (5,420 cycles per step against a bound of 5,578) and
+     - top-level ``rate_gru`` (5,425 cycles per step against a bound of 5,578) and
        ``rate_fc`` (2,047 against 2,150)
    * - DR-21
      - If both groups of a cycle are cut from one INT4 beat, the decoder gives two
@@ -291,7 +291,9 @@ boundaries found DR-26.
      - high
      - The weight stream goes first only up to eight bursts in flight
        (``WGT_FIRST_READS``). Past that a waiting read of another client goes first,
-       and the weight stream takes the reads that are left.
+       and the weight stream takes the reads that are left. The read window check
+       follows the same share, so the other clients' bursts are checked while the
+       weight stream holds its eight.
      - top-level ``rate_gru_offset`` (the case, against its bound of 5,578) and the
        other rate tests; checker ``bnp_dma_sva`` (the weight stream passes no waiting
        read past its share)

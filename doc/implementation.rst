@@ -191,7 +191,7 @@ registered queue, so neither a pop nor a stop of the same cycle reaches the writ
 the 512-bit store. The activation and cell units size their output
 requantizers to their 16-bit inputs and read the output scale from the step queue by
 tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
-The DMA unit has one window check for the five read clients (the weight stream first)
+The DMA unit has one window check for the five read clients (the weight stream first below its share)
 and one for the two write clients, and each write port takes client beats through a
 two-beat intake queue. The activation unit (55,915 cells after synthesis with its two
 lanes) and the DMA unit (83,543 with its three blocks) still stay above 40,000, because

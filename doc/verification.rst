@@ -305,7 +305,8 @@ in ``make test-full``.
        clients taken at its first edge, and every one must come back as a bus error.
        Its last phase keeps four read clients backlogged with 16-beat reads at 256 and
        at 250 to 260 cycles of latency (from the AR handshake to the first R beat), and
-       R must carry a beat in at least 99% of 4,000 cycles after warm-up.
+       R must carry a beat in at least 99% of 4,000 cycles after warm-up. A phase of
+       weight reads alone at 250 to 300 cycles must reach 32 weight reads in flight.
        ``dma_reset_count`` runs the full size on a seed whose memory-side reset starts in
        the cycle after a write burst was granted.
    * - ``wdec``
@@ -1249,22 +1250,23 @@ Rows of a fourth kind are set by hand, not drawn. Such a row puts back a fault t
 found in the design and mended, and names a test that catches it on the current RTL.
 There are two. m104 gives the DMA unit's weight read port an in-flight limit of
 ``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS`` is meant
-(``.INFLIGHT`` on line 272 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
+(``.INFLIGHT`` on line 276 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
 with every buffer off 4 KB boundaries, the fault held the weight stream to 16 bursts in
 flight and a step of ``rate_ref_int8_offset`` took 49,880 cycles against the limit of
 44,000. Planted on the current RTL, after the decoder's page cut, the same fault lets
-that test pass at 41,410 cycles a step, and ``rate_gru`` and ``rate_gru_offset`` pass
+that test pass at 41,402 cycles a step, and ``rate_gru`` and ``rate_gru_offset`` pass
 too (known issue rate-offset-fault). ``dma_pnr`` kills it, because its weight saturation
 phase, in which the weight stream alone offers, requires the weight reads in flight to
-peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. A ``dv/mutants/run m104`` run
-killed it in 41 s.
+peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. A ``dv/mutants/run`` run of it
+killed it in 44 s.
 
 m105 puts back the read arbitration that gave the weight stream every read that freed
-(``WGT_FIRST_READS`` replaced by ``AXI_MAX_READS`` in ``rtl/bnp_dma_issue.sv``). On the
-RTL before the mend ``rate_gru_offset`` took 5,671 cycles a step against its bound of
-5,578. Planted on the current RTL, the DMA checker's assertion that the weight stream
-passes no waiting read above its share stops the same test first, so m105 names
-``rate_gru_offset``. A ``dv/mutants/run m105`` run killed it in 92 s.
+(``WGT_FIRST_READS`` replaced by ``AXI_MAX_READS`` in ``rtl/bnp_dma_issue.sv``, at the
+address channel and the window check alike). On the RTL before the mend
+``rate_gru_offset`` took 5,671 cycles a step against its bound of 5,578. Planted on the
+current RTL, the DMA checker's assertion that the weight stream passes no waiting read
+above its share stops ``dma_pnr``, so m105 names that test. A ``dv/mutants/run`` run
+of it killed it in 10 s.
 
 Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
 m65) name the unit test of their unit, the pnr-size one where there are two, in place
@@ -1579,14 +1581,14 @@ Operand-half allocation).
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 40,578
+     - 40,576
      - met, bit-exact, 0.2% above the read beats
    * - ``rate_ref_int8_offset``
      - the same with every buffer 704 bytes past a 4 KB boundary, 1 and 4
      - 36,864
      - 40,512
      - 44,000 (target)
-     - 40,576
+     - 40,574
      - met, bit-exact, 0.2% above the read beats
    * - ``rate_ref_int4``
      - the same with INT4 gate and projection matrices, 1 and 4
@@ -1600,15 +1602,15 @@ Operand-half allocation).
      - 65,536
      - 45,995
      - 68,813
-     - 65,672
+     - 65,671
      - met, bit-exact, 0.2% above the charge
    * - ``rate_gru``
      - GRU of four-group rows at INT8, 512 inputs and 512 cells, 2 and 10
      - 3,072
      - 5,312
      - 5,578
-     - 5,420
-     - met, bit-exact, 2.0% above the read beats
+     - 5,425
+     - met, bit-exact, 2.1% above the read beats
    * - ``rate_gru_offset``
      - the same with every buffer 960 bytes past a 4 KB boundary and a memory that
        serves ready reads oldest first, 2 and 10
@@ -1625,7 +1627,7 @@ Operand-half allocation).
      - 2,047
      - met, bit-exact, 0.05% below the charge
 
-At 40,578 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
+At 40,576 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/s,
 8,000 steps a second) need 325 M of the 400 M cycles, and the 40,512 read beats of a
 step come to 20.74 GB/s of the port's 25.6 GB/s. ``rate_ref_int8`` prints both.
 
@@ -1637,7 +1639,7 @@ descriptors included, 704 bytes (11 beats) past one, and ``rate_gru_offset`` 960
 (15 beats) past one, with a memory that serves reads oldest first. Under that memory a
 GRU step had waited on its operand loads behind the weight stream (DR-26 in Design
 review). At 400 cycles of read latency, outside the targets' conditions,
-``rate_ref_int8_offset`` takes 42,732 cycles a step on the current RTL, and
+``rate_ref_int8_offset`` takes 42,726 cycles a step on the current RTL, and
 ``rate_ref_int8`` took 42,840 before the page cut, both with the decoder's 384 weight
 beats outstanding. Both figures come from runs of the test's simulation with
 ``+rate_latency=400`` given by hand, which no make target passes.
@@ -1678,8 +1680,8 @@ beats outstanding. Both figures come from runs of the test's simulation with
      - ``make test-ref_step``
    * - reads and writes outstanding at 250 to 300 cycles of latency, and the read port
        at 256 cycles, DMA unit test, pnr size
-     - 32 reads (32 of them weight reads at the weight port's own peak) and 16 writes
-       reached and never exceeded. With four read clients backlogged with 16-beat reads
+     - 32 reads and 16 writes reached and never exceeded, and 32 weight reads in the
+       phase where the weight stream alone offers. With four read clients backlogged with 16-beat reads
        and no back-pressure, R carried a beat in 4,000 of 4,000 cycles after warm-up at
        256 cycles of latency and again at 250 to 260, against the test's floor of 99%.
        One beat per cycle each way is checked at 1 to 4 cycles.

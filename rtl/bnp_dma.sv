@@ -1,8 +1,9 @@
 // DMA engine and memory firewall: the AXI4 master shared by the seven clients.
 // Each client has its own splitter and ID, so its beats and responses come back in
 // order without a reorder buffer. The read clients share one window check and the
-// write clients another. Read addresses go out at one burst per cycle with the weight
-// stream first, and write bursts go out once buffered whole.
+// write clients another. Read addresses go out at one burst per cycle, the weight
+// stream first until it holds its share of reads, and write bursts go out once
+// buffered whole.
 // Token buckets, outstanding-request counts and the post-reset quiet period live here.
 // A memory-side reset alone makes every client answer what it holds as bus errors,
 // and so does a tenant reset for the requests of that tenant not yet issued.
@@ -140,6 +141,7 @@ module bnp_dma
   logic [RD_CLIENTS-1:0]                          rd_grant;
   logic [RD_CLIENTS-1:0]                          r_hit;
   logic [RD_CLIENTS-1:0]                          r_done;
+  logic                                           weight_below;
   logic [WR_CLIENTS-1:0][AXI_ADDR_W-1:BEAT_SHIFT] wr_head_addr;
   logic [WR_CLIENTS-1:0][            BURST_W-1:0] wr_head_beats_m1;
   logic [WR_CLIENTS-1:0][           TENANT_W-1:0] wr_head_tenant;
@@ -209,6 +211,7 @@ module bnp_dma
       .clk          (clk),
       .rst_n        (rst_n),
       .window       (cfg.window),
+      .first_enable (weight_below),
       .offer        (check_offer[RD_CLIENTS-1:0]),
       .offer_tenant (check_tenant[RD_CLIENTS-1:0]),
       .grant        (check_grant[RD_CLIENTS-1:0]),
@@ -224,6 +227,7 @@ module bnp_dma
       .clk          (clk),
       .rst_n        (rst_n),
       .window       (cfg.window),
+      .first_enable (1'b0),
       .offer        (check_offer[PORTS-1:RD_CLIENTS]),
       .offer_tenant (check_tenant[PORTS-1:RD_CLIENTS]),
       .grant        (check_grant[PORTS-1:RD_CLIENTS]),
@@ -520,6 +524,7 @@ module bnp_dma
       .rd_head_tenant  (rd_head_tenant),
       .rd_grant        (rd_grant),
       .r_done          (r_done),
+      .weight_below    (weight_below),
       .wr_offer        (wr_offer),
       .wr_head_addr    (wr_head_addr),
       .wr_head_beats_m1(wr_head_beats_m1),

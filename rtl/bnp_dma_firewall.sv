@@ -1,7 +1,7 @@
 // Window check shared by the splitters of the read clients or of the write clients.
 // Each cycle one client whose cut burst has room in its queue is picked, the first
-// client if it offers and the others in turn, and the tenant's four windows are
-// copied for it. The cycle after, the burst held in that client's check stage is
+// client if it offers while first_enable is set and the others in turn, and the
+// tenant's four windows are copied for it. The cycle after, the burst held in that client's check stage is
 // compared with the copy, and the verdict goes back to the client with it.
 module bnp_dma_firewall
   import bnp_pkg::*;
@@ -15,6 +15,7 @@ module bnp_dma_firewall
     input logic rst_n,
 
     input window_t [TENANTS-1:0][WINDOWS-1:0] window,
+    input logic                               first_enable,
 
     // cut bursts waiting for the check stage
     input  logic [CLIENTS-1:0]               offer,
@@ -33,7 +34,7 @@ module bnp_dma_firewall
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      first[c] = (c == FIRST);
+      first[c] = (c == FIRST) && first_enable;
     end
   end
 

@@ -1,5 +1,5 @@
 // Bound checks of the shared DMA firewall: one client checked per cycle, the first
-// client ahead of the others, and offers held until granted
+// client ahead of the others while enabled, and offers held until granted
 module bnp_dma_firewall_sva
   import bnp_pkg::*;
 #(
@@ -8,6 +8,7 @@ module bnp_dma_firewall_sva
 ) (
     input logic                             clk,
     input logic                             rst_n,
+    input logic                             first_enable,
     input logic [CLIENTS-1:0]               offer,
     input logic [CLIENTS-1:0][TENANT_W-1:0] offer_tenant,
     input logic [CLIENTS-1:0]               grant,
@@ -29,7 +30,7 @@ module bnp_dma_firewall_sva
 
   if (FIRST >= 0 && FIRST < CLIENTS) begin : g_first
     a_first :
-    assert property (offer[FIRST] |-> grant == CLIENTS'(1) << FIRST);
+    assert property (offer[FIRST] && first_enable |-> grant == CLIENTS'(1) << FIRST);
   end
 
   // A client keeps its offer and tenant until granted, because the window copy is
@@ -47,6 +48,7 @@ bind bnp_dma_firewall bnp_dma_firewall_sva #(
 ) u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .first_enable(first_enable),
     .offer       (offer),
     .offer_tenant(offer_tenant),
     .grant       (grant),

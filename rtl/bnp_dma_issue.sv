@@ -22,6 +22,7 @@ module bnp_dma_issue
     input  logic [RD_CLIENTS-1:0][           TENANT_W-1:0] rd_head_tenant,
     output logic [RD_CLIENTS-1:0]                          rd_grant,
     input  logic [RD_CLIENTS-1:0]                          r_done,
+    output logic                                           weight_below,
 
     // write clients
     input  logic [WR_CLIENTS-1:0]                          wr_offer,
@@ -66,8 +67,8 @@ module bnp_dma_issue
 
   assign ar_open = bus_up && !quiet && ar_free && (reads_open < READS_W'(AXI_MAX_READS));
   assign other_offer = rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT);
-  assign weight_first = rd_offer[CL_WEIGHT] &&
-      ((weight_open < READS_W'(WGT_FIRST_READS)) || (other_offer == '0));
+  assign weight_below = weight_open < READS_W'(WGT_FIRST_READS);
+  assign weight_first = rd_offer[CL_WEIGHT] && (weight_below || (other_offer == '0));
 
   bnp_dma_rr #(
       .N(RD_CLIENTS)

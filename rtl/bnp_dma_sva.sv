@@ -2,7 +2,10 @@
 module bnp_dma_sva
   import bnp_pkg::*;
   import bnp_dma_window_pkg::*;
-(
+#(
+    localparam int READS_W  = $clog2(AXI_MAX_READS) + 1,
+    localparam int WRITES_W = $clog2(AXI_MAX_WRITES) + 1
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  axi_rst_n,
@@ -26,13 +29,15 @@ module bnp_dma_sva
     input logic                  quiet,
     input logic                  ar_load,
     input logic                  aw_load,
-    input logic [           5:0] reads_open,
-    input logic [           4:0] writes_open,
+    input logic [   READS_W-1:0] reads_open,
+    input logic [  WRITES_W-1:0] writes_open,
     input logic [RD_CLIENTS-1:0] rd_offer,
     input logic [RD_CLIENTS-1:0] rd_grant,
     input logic [WR_CLIENTS-1:0] wr_grant,
     input logic                  ar_open,
-    input logic [           5:0] weight_open,
+    input logic [   READS_W-1:0] weight_open,
+    input logic [   READS_W-1:0] weight_issued,
+    input logic                  weight_flushing,
     input logic [   TENANTS-1:0] tenant_flush,
     input logic [  TENANT_W-1:0] ar_tenant,
     input logic [  TENANT_W-1:0] aw_tenant,
@@ -119,31 +124,37 @@ module bnp_dma_sva
 
   // outstanding limits and one grant per channel
   a_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 6'(AXI_MAX_READS));
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= READS_W'(AXI_MAX_READS));
   a_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 5'(AXI_MAX_WRITES));
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= WRITES_W'(AXI_MAX_WRITES));
   a_rd_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_grant));
   a_wr_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant));
 
   // Read arbitration. An open read goes to some offer, the weight stream goes first
-  // below its share, and above it passes no waiting load.
+  // below its share, and above it passes no waiting load. The arbiter's count of
+  // weight bursts is the weight port's list of issued bursts, except while a
+  // memory-side reset empties that list.
   logic [RD_CLIENTS-1:0] other_offer;
-  assign other_offer = rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT);
+  logic                  weight_below;
+  assign other_offer  = rd_offer & ~(RD_CLIENTS'(1) << CL_WEIGHT);
+  assign weight_below = weight_open < READS_W'(WGT_FIRST_READS);
 
   a_read_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_open && rd_offer != '0 |-> rd_grant != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_open && rd_offer != '0 |-> rd_grant != '0);
   a_read_offered :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & ~rd_offer) == '0);
   a_weight_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ar_open && rd_offer[CL_WEIGHT] && weight_open < 6'(WGT_FIRST_READS) |-> rd_grant[CL_WEIGHT]);
+    ar_open && rd_offer[CL_WEIGHT] && weight_below |-> rd_grant[CL_WEIGHT]);
   a_weight_share :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_grant[CL_WEIGHT] && other_offer != '0 |-> weight_open < 6'(WGT_FIRST_READS));
-  a_weight_open :
-  assert property (@(posedge clk) disable iff (!rst_n) weight_open <= reads_open);
+    rd_grant[CL_WEIGHT] && other_offer != '0 |-> weight_below);
+  a_weight_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !weight_flushing |-> weight_open == weight_issued);
 
   // no burst of a tenant in reset is issued
   a_flush_ar :
@@ -184,6 +195,8 @@ bind bnp_dma bnp_dma_sva u_sva (
     .wr_grant(wr_grant),
     .ar_open(u_issue.ar_open),
     .weight_open(u_issue.weight_open),
+    .weight_issued(u_weight.u_issued.count),
+    .weight_flushing(u_weight.flushing),
     .tenant_flush(dmactl.tenant_flush),
     .ar_tenant(u_issue.ar_tenant),
     .aw_tenant(aw_tenant),

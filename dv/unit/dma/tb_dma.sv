@@ -1675,8 +1675,9 @@ module tb_dma;
     backpressure = 30;
     len_mode = 0;
 
-    // Throughput: with single-beat reads on every client the weight stream alone must
-    // fill the read address channel, then one client each fills the read and write
+    // Throughput: with single-beat reads on every client at a few cycles of latency the
+    // weight stream stays below its share of reads in flight, so it goes first and alone
+    // must fill the read address channel. Then one client each fills the read and write
     // data channels with full bursts. Requests stay inside open windows here, because
     // a denied read burst waits for the client's earlier bursts to return.
     new_windows(1'b1);
@@ -1694,7 +1695,7 @@ module tb_dma;
     $display("tb_dma: %0d read addresses in 2000 cycles, %0d of them weight", window_ar,
              window_weight);
     if (window_ar < 1900) fail("read address channel below one burst per cycle");
-    if (window_weight < 1900) fail("weight stream did not have first call on the read addresses");
+    if (window_weight < 1900) fail("weight stream below its share did not go first on the read addresses");
     window_r = 0;
     window_w = 0;
     len_mode = 2;

@@ -113,11 +113,11 @@ the test suite of the timed `make ci` run on the current RTL.
 |---|---|---|---|
 | reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 59,907 cycles, bit-exact | at most 64,000 cycles | `make ci` (test `ref_step_latency`) |
 | the same against the requirement | 59,792 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make ci` (test `ref_step`) |
-| reference steps at INT8 | 40,578 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8`) |
-| the same with every buffer 704 bytes past a 4 KB boundary | 40,576 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8_offset`) |
+| reference steps at INT8 | 40,576 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8`) |
+| the same with every buffer 704 bytes past a 4 KB boundary | 40,574 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8_offset`) |
 | reference steps, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make ci` (test `rate_ref_int4`) |
-| dense INT4 LSTM, rows of 1,024 columns | 65,672 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make ci` (test `rate_lstm_dense`) |
-| GRU, rows of four groups | 5,420 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make ci` (test `rate_gru`) |
+| dense INT4 LSTM, rows of 1,024 columns | 65,671 cycles per step, bit-exact | at most 68,813 (5% above the charge of 65,536) | `make ci` (test `rate_lstm_dense`) |
+| GRU, rows of four groups | 5,425 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make ci` (test `rate_gru`) |
 | the same with every buffer 960 bytes past a 4 KB boundary, from a memory that serves reads oldest first | 5,335 cycles per step, bit-exact | at most 5,578 | `make ci` (test `rate_gru_offset`) |
 | FC, rows of one group | 2,047 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make ci` (test `rate_fc`) |
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
