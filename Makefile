@@ -199,6 +199,14 @@ REGRESS_JOBS ?= 2
 regress:
 	@dv/top/random_jobs/regress $(BUILD) $(REGRESS_SEEDS) $(REGRESS_FULL_SEEDS) $(REGRESS_FIRST) $(REGRESS_JOBS)
 
+# Step rates outside CI: every rate test's case at six page offsets, under the memory's
+# random and oldest-first read orders, SWEEP_JOBS simulations at a time
+SWEEP_JOBS ?= 2
+
+.PHONY: rate-sweep
+rate-sweep:
+	@SWEEP_JOBS=$(SWEEP_JOBS) dv/rate_sweep $(BUILD)/rate_sweep
+
 # The make test suite with line and covergroup coverage. Every test passes or fails as in
 # make test and writes its own data file under $(BUILD)/coverage, and dv/coverage/report
 # then merges and checks them.

@@ -46,9 +46,18 @@ def main():
     parser.add_argument("name", choices=sorted(RATE_CASES) + sorted(PLACED_CASES))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=91)
+    parser.add_argument("--page-offset", type=int, metavar="BYTES",
+                        help="place a case of RATE_CASES this many bytes past a 4 KB boundary")
+    parser.add_argument("--name", dest="file_name", metavar="NAME", help="name of the case files, by default the case's")
     args = parser.parse_args()
     base, page_offset = PLACED_CASES.get(args.name, (args.name, None))
-    rate_case(base, args.seed, page_offset).save(args.out, args.name)
+    if args.page_offset is not None:
+        if args.name not in RATE_CASES:
+            parser.error(f"{args.name} has its own placement")
+        if args.page_offset % 64 != 0 or not 0 <= args.page_offset < 4096:
+            parser.error("--page-offset must be a multiple of 64 below 4096")
+        page_offset = args.page_offset
+    rate_case(base, args.seed, page_offset).save(args.out, args.file_name or args.name)
     return 0
 
 

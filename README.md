@@ -84,6 +84,7 @@ minutes on a two-core machine, which it misses today (see Results). Synthesis an
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
 | `make test-full` | the unit tests at full size and the long top-level tests |
 | `make regress` | the random test on many seeds |
+| `make rate-sweep` | the five step rates with every buffer at six page offsets, under both read orders of the memory |
 | `make coverage` | the `make test` suite with line and covergroup coverage, and the per-unit report |
 | `make formal` | every SymbiYosys proof of `dv/formal` |
 | `make mutants` | every deliberate test bug of `dv/mutants/table.tsv`, each on its own copy |
