@@ -1638,7 +1638,21 @@ and regions on 4 KB boundaries, ``rate_ref_int8_offset`` starts every buffer, ri
 descriptors included, 704 bytes (11 beats) past one, and ``rate_gru_offset`` 960 bytes
 (15 beats) past one, with a memory that serves reads oldest first. Under that memory a
 GRU step had waited on its operand loads behind the weight stream (DR-26 in Design
-review). At 400 cycles of read latency, outside the targets' conditions,
+review).
+
+``make rate-sweep`` runs the five rate cases of the table with every buffer 0, 64, 704,
+960, 1,984 and 4,032 bytes past a 4 KB boundary, each under both read orders of the
+memory, 60 runs outside CI. It checks each generated case's placement and the read order
+the bench reports, and fails on a missed bound, a failed check or a missing figure. On
+the current RTL all 60 runs met their bounds, bit-exact, in 1,338 s with two simulations
+at a time. The worst figure of each kind was 40,710 cycles a step for ``rate_ref_int8``
+(4,032 bytes, oldest first), 37,536 for ``rate_ref_int4`` (704 bytes, random order),
+65,676 for ``rate_lstm_dense`` (64 bytes, random), 5,437 for ``rate_gru`` (4,032 bytes,
+random) and 2,049 for ``rate_fc``. On the RTL before the read share of DR-26 it gave 58 of
+60, because ``rate_gru`` under oldest-first order took 5,671 cycles a step at 960 bytes and
+5,698 at 1,984. Each random-order run is one draw of the memory model's fixed-seed stream,
+every offset runs the same data, and only the start of the descriptor ring is placed (its
+slots follow 64 bytes apart). At 400 cycles of read latency, outside the targets' conditions,
 ``rate_ref_int8_offset`` takes 42,726 cycles a step on the current RTL, and
 ``rate_ref_int8`` took 42,840 before the page cut, both with the decoder's 384 weight
 beats outstanding. Both figures come from runs of the test's simulation with

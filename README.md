@@ -121,6 +121,7 @@ the test suite of the timed `make ci` run on the current RTL.
 | GRU, rows of four groups | 5,425 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make ci` (test `rate_gru`) |
 | the same with every buffer 960 bytes past a 4 KB boundary, from a memory that serves reads oldest first | 5,335 cycles per step, bit-exact | at most 5,578 | `make ci` (test `rate_gru_offset`) |
 | FC, rows of one group | 2,047 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make ci` (test `rate_fc`) |
+| the five step rates with every buffer at six page offsets, each under both read orders of the memory | 60 of 60 within their bounds, bit-exact; the closest, GRU at 4,032 bytes, 5,437 cycles per step | the bounds above at any placement | `make rate-sweep` |
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
 | `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
