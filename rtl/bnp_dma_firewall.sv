@@ -1,8 +1,9 @@
 // Window check shared by the splitters of the read clients or of the write clients.
 // Each cycle one client whose cut burst has room in its queue is picked, the first
 // client if it offers while first_enable is set and the others in turn, and the
-// tenant's four windows are copied for it. The cycle after, the burst held in that client's check stage is
-// compared with the copy, and the verdict goes back to the client with it.
+// tenant's four windows are copied for it. The cycle after, the burst held in that
+// client's check stage is compared with the copy, and the verdict goes back to the
+// client with it.
 module bnp_dma_firewall
   import bnp_pkg::*;
 #(
