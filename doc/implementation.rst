@@ -39,14 +39,13 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_queue,
-       act_lane, act, dma_wfeed and dma_wrport routed, each meeting every check
-       against the current constraints, with a worst setup WNS of +333.3 ps
-       (sched, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and no router
-       DRC violation or unrouted net. job_fetch and wdec not yet laid out on it,
-       and the first layouts of wdec_unpack (6 router DRC violations at its pins)
-       and dma (stopped in CTS) on it failed (see Results). Each unit ran as
-       ``make pnr-UNIT`` and was timed again by ``make pnr-report-UNIT``, and
+     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_unpack,
+       wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed, each meeting every
+       check against the current constraints, with a worst setup WNS of +243.2 ps
+       (wdec_unpack, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and no router
+       DRC violation or unrouted net. job_fetch, wdec and dma not yet laid out on it
+       (see Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
+       ``make pnr-report-UNIT`` where it ran under the earlier minimum delays, and
        ``make pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
@@ -423,9 +422,10 @@ The DMA parent's register clock tree is built with a looser branch balance than 
 default (``CTS_ARGS`` with ``-clustering_unbalance_ratio 0.95`` and
 ``-no_obstruction_aware``). The 512 registers that take ``m_axi_rdata`` sit in a dense
 bank by the R pins at the die edge, more sinks than the nearest ends of the H-tree take
-under the default balance, so in the first layout on the current RTL their leaf buffers
-hung off branches about 200 um away, behind two long-wire buffers, and their clock
-arrived 335 ps after the port reference flop at BC. The hold repair of the 512 input
+under the default balance, so in a layout on the two-engine RTL before the read share
+of Design review DR-26 their leaf buffers hung off branches about 200 um away, behind
+two long-wire buffers, and their clock arrived 335 ps after the port reference flop at
+BC. The hold repair of the 512 input
 paths then reached the resizer's cap (11,675 buffers inserted, -155 ps left) and the
 flow stopped in CTS. With the looser balance, the same placement gives a worst hold
 slack of -55.1 ps at BC before repair, on a strobe input into the completion write
@@ -433,9 +433,10 @@ port's hold requirement, against -263.9 ps with the default, and the hold skew f
 from 489 ps to 211 ps. These figures come from the flow's CTS step run by hand
 (``do-4_1_cts`` with ``SKIP_CTS_REPAIR_TIMING=1``) on a copy of that run's placement, and
 timed at BC on estimated wires. Run with its hold repair, the same step then inserted
-2,671 hold buffers and reached the 10 ps margin. A fresh ``make pnr-dma`` with this tree
-then passed CTS with 2,704 hold buffers at the 10 ps margin and global routing with no
-overflow. Its detailed routing has not run.
+2,671 hold buffers and reached the 10 ps margin. A fresh ``make pnr-dma`` on that RTL
+with this tree then passed CTS with 2,704 hold buffers at the 10 ps margin and global
+routing with no overflow. Its detailed routing has not run, and the DMA unit has not been
+laid out on the current RTL.
 
 Every client ``req_ready`` of the DMA unit comes from registers only. A ready that
 followed the memory-side reset within the cycle, so that no request was taken at the
@@ -546,6 +547,15 @@ three threads.
      - 1,568, 37%
      - 4 fakeregfile_64x64 of 8.36 x 28.00 um
      - 18 min, 3.0 GB
+   * - wdec_unpack
+     - 10,645, 0
+     - 3,138
+     - routed, every check met
+     - +243.2 / +629.5
+     - +96.3 / +24.4
+     - 1,280, 21%
+     -
+     - 16 min, 5.7 GB
    * - act_lane
      - 24,739, 0
      - 156
@@ -583,13 +593,13 @@ three threads.
      - 6 of 64 x 256
      - 45 min, 6.6 GB
 
-The units job_fetch and wdec have not been laid out on the current RTL and constraints.
-The first layout of wdec_unpack on them finished with 6 router DRC violations, all
-between neighbouring pins at the die edge (a short and end-of-line keep-outs between two
-M4 pins, and M5 spacing between the clock pin and its neighbours), and its pins are now
-two tracks apart on a larger die. The first layout of dma stopped in CTS (see Blocks of
-act, dma and wdec). A layout of the DMA unit or of the weight decoder's parent needs the
-machine to itself (the DMA's fill step took 22.6 GB of 23.5 GB on the one-engine RTL).
+wdec_unpack was laid out directly under the current constraints, with its pins two
+tracks apart on a die of 18% utilization (``syn/config.mk``), because at one track apart
+neighbouring pins at the die edge left router DRC violations. The units job_fetch, wdec
+and dma have not been laid out on the current RTL and constraints. A layout of the DMA
+unit or of the weight decoder's parent needs the machine to itself (the DMA's fill step
+took 22.6 GB of 23.5 GB on the one-engine RTL), and each needs its blocks laid out in the
+same work folder first.
 The last layouts of job_fetch, wdec and dma were on the one-engine RTL with the earlier
 minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold
 twice where two units meet), so the table below records them and signs off nothing of
@@ -637,5 +647,5 @@ parameter. Moving the beat store into a module of its own would take the parent 
 about 18,000 cells.
 
 The parent places 4 RAMs of 256 x 256, 2 of 64 x 256, the unpack block and the two
-queue blocks. It has not been placed or routed, because the unpack block has not been laid
-out and the parent, at its size, needs the machine to itself.
+queue blocks. It has not been placed or routed, because at its size it needs the machine
+to itself after both blocks are laid out in the same work folder.
