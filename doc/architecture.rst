@@ -469,14 +469,14 @@ boundaries, and each piece is checked against the tenant's windows. A denied pie
 never reaches AXI. The client gets an error response of the same length in order
 with its other bursts.
 
-Every client cuts its own bursts, but the window check is shared. The five read
-clients share one check and the two write clients another, and each check takes one
-burst per cycle, which is the rate of its address channel. The read check serves the
-weight stream first while it holds fewer than its share of reads in flight (below), and
-otherwise all five read clients in turn, so that a burst of another client is checked
-within four cycles. A picked burst is compared with a copy of its tenant's four windows
-taken in the cycle it was picked, so a window write applies to every burst picked after
-it.
+Every client cuts its own bursts, but the window check is shared. The five read clients
+share one check and the two write clients another, and each check takes one burst per
+cycle, which is the rate of its address channel. The read check serves the weight stream
+first while it holds fewer than its share of reads in flight (below), and otherwise all
+five read clients in turn, so that above the share a burst of another client waits for
+at most four other checks. A picked burst is compared with a copy of its tenant's four
+windows taken in the cycle it was picked, so a window write applies to every burst
+picked after it.
 
 On the write side, the feed reads the beats of each accepted burst from its client's
 buffer in address order. The write feed and the two write ports are laid out as

@@ -119,7 +119,8 @@ unit test named here runs at the pnr size under ``make test`` and at full size u
      - high
      - The weight stream goes first on the read port up to eight bursts in flight and
        takes every read that the other clients leave, with up to 24 bursts in flight,
-       which the DMA's weight port carries in full (DR-26).
+       which the DMA's weight port carries in full (DR-26). Eight is its floor only
+       while the other clients load, and between their loads it holds up to 24.
      - ``dma`` unit test (32 weight reads in flight with the weight stream alone);
        top-level ``ref_step`` and ``bandwidth``
    * - DR-12
@@ -206,8 +207,7 @@ on an operand half. The five findings of that review are about rates and registe
 space, and the plan carries each fix. The plan's review (Design review of the architecture plan,
 section Second row engine) numbers them DR-14 to DR-18. They are DR-20 to DR-24 here,
 because this document had already used DR-14 to DR-19. DR-25 and DR-26 were not in the
-plan's review. ``rate_fc`` found DR-25, and a GRU step with its buffers off 4 KB
-boundaries found DR-26.
+plan's review. ``rate_fc`` found DR-25, and ``rate_gru_offset`` found DR-26.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +292,8 @@ boundaries found DR-26.
      - The weight stream goes first only up to eight bursts in flight
        (``WGT_FIRST_READS``). Past that a waiting read of another client goes first,
        and the weight stream takes the reads that are left. The read window check
-       follows the same share, so the other clients' bursts are checked while the
-       weight stream holds its eight.
-     - top-level ``rate_gru_offset`` (the case, against its bound of 5,578) and the
-       other rate tests; checker ``bnp_dma_sva`` (the weight stream passes no waiting
-       read past its share)
+       gives the weight stream first call on the same condition and otherwise takes
+       all five read clients in turn.
+     - top-level ``rate_gru_offset`` (5,335 cycles per step against a bound of 5,578)
+       and the other rate tests; checker ``bnp_dma_sva`` (the weight stream passes no
+       waiting read past its share)

@@ -39,12 +39,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_unpack,
-       wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed, each meeting every
-       check against the current constraints, with a worst setup WNS of +243.2 ps
-       (wdec_unpack, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and no router
-       DRC violation or unrouted net. job_fetch, wdec and dma not yet laid out on it
-       (see Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
+     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell,
+       wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed, each
+       meeting every check against the current constraints, with a worst setup WNS of
+       +243.2 ps (wdec_unpack, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and
+       no router DRC violation or unrouted net. job_fetch, wdec and dma not yet laid out
+       on it (see Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
        ``make pnr-report-UNIT`` where it ran under the earlier minimum delays, and
        ``make pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -182,22 +182,22 @@ neighbouring pins at its die edge (see Results).
 
 The RTL keeps each unit small at the proof size by holding in macro RAMs what a chip
 would hold in RAM and by sharing what one copy serves at the specified rate. The job
-fetcher keeps its layer table in two macro RAMs written once per layer, and carries
-only narrow fields through the layer pipeline. The weight decoder keeps its bias buffer
-in a macro RAM read ahead into two beat registers, and its weight beat queue reorders
-slot numbers rather than 512-bit beats. An arriving beat's slot is found from the
-registered queue, so neither a pop nor a stop of the same cycle reaches the write of
-the 512-bit store. The activation and cell units size their output
-requantizers to their 16-bit inputs and read the output scale from the step queue by
-tag, and each stream lane of the activation unit is its own module (``bnp_act_lane``).
-The DMA unit has one window check for the five read clients (the weight stream first below its share)
-and one for the two write clients, and each write port takes client beats through a
-two-beat intake queue. The activation unit (55,915 cells after synthesis with its two
-lanes) and the DMA unit (83,543 with its three blocks) still stay above 40,000, because
-what remains is the arithmetic of one row per cycle and the 512-bit data paths and
-queues of seven clients, so both are laid out from blocks. Their counts add up the
-synthesis steps of ``make pnr-UNIT`` for the parent and for each block. The two-engine
-weight decoder is laid out from blocks too (see Weight decoder from blocks).
+fetcher keeps its layer table in two macro RAMs written once per layer, and carries only
+narrow fields through the layer pipeline. The weight decoder keeps its bias buffer in a
+macro RAM read ahead into two beat registers, and its weight beat queue reorders slot
+numbers rather than 512-bit beats. An arriving beat's slot is found from the registered
+queue, so neither a pop nor a stop of the same cycle reaches the write of the 512-bit
+store. The activation and cell units size their output requantizers to their 16-bit
+inputs and read the output scale from the step queue by tag, and each stream lane of the
+activation unit is its own module (``bnp_act_lane``). The DMA unit has one window check
+for the five read clients (the weight stream first below its share) and one for the two
+write clients, and each write port takes client beats through a two-beat intake queue.
+The activation unit (55,915 cells after synthesis with its two lanes) and the DMA unit
+(83,543 with its three blocks) still stay above 40,000, because what remains is the
+arithmetic of one row per cycle and the 512-bit data paths and queues of seven clients,
+so both are laid out from blocks. Their counts add up the synthesis steps of
+``make pnr-UNIT`` for the parent and for each block. The two-engine weight decoder is
+laid out from blocks too (see Weight decoder from blocks).
 
 Detailed routing times and memory are given for each unit in Results. On the one-engine
 RTL the job fetcher and the weight decoder took 13.5 GB and 14.4 GB, so a unit of that
@@ -422,21 +422,20 @@ The DMA parent's register clock tree is built with a looser branch balance than 
 default (``CTS_ARGS`` with ``-clustering_unbalance_ratio 0.95`` and
 ``-no_obstruction_aware``). The 512 registers that take ``m_axi_rdata`` sit in a dense
 bank by the R pins at the die edge, more sinks than the nearest ends of the H-tree take
-under the default balance, so in a layout on the two-engine RTL before the read share
-of Design review DR-26 their leaf buffers hung off branches about 200 um away, behind
-two long-wire buffers, and their clock arrived 335 ps after the port reference flop at
-BC. The hold repair of the 512 input
-paths then reached the resizer's cap (11,675 buffers inserted, -155 ps left) and the
-flow stopped in CTS. With the looser balance, the same placement gives a worst hold
-slack of -55.1 ps at BC before repair, on a strobe input into the completion write
-port's hold requirement, against -263.9 ps with the default, and the hold skew falls
-from 489 ps to 211 ps. These figures come from the flow's CTS step run by hand
-(``do-4_1_cts`` with ``SKIP_CTS_REPAIR_TIMING=1``) on a copy of that run's placement, and
-timed at BC on estimated wires. Run with its hold repair, the same step then inserted
-2,671 hold buffers and reached the 10 ps margin. A fresh ``make pnr-dma`` on that RTL
-with this tree then passed CTS with 2,704 hold buffers at the 10 ps margin and global
-routing with no overflow. Its detailed routing has not run, and the DMA unit has not been
-laid out on the current RTL.
+under the default balance, so in a layout on the two-engine RTL before the read share of
+Design review DR-26 their leaf buffers hung off branches about 200 um away, behind two
+long-wire buffers, and their clock arrived 335 ps after the port reference flop at BC.
+The hold repair of the 512 input paths then reached the resizer's cap (11,675 buffers
+inserted, -155 ps left) and the flow stopped in CTS. With the looser balance, the same
+placement gives a worst hold slack of -55.1 ps at BC before repair, on a strobe input
+into the completion write port's hold requirement, against -263.9 ps with the default,
+and the hold skew falls from 489 ps to 211 ps. These figures come from the flow's CTS
+step run by hand (``do-4_1_cts`` with ``SKIP_CTS_REPAIR_TIMING=1``) on a copy of that
+run's placement, and timed at BC on estimated wires. Run with its hold repair, the same
+step then inserted 2,671 hold buffers and reached the 10 ps margin. A fresh
+``make pnr-dma`` on that RTL with this tree then passed CTS with 2,704 hold buffers at
+the 10 ps margin and global routing with no overflow. Its detailed routing has not run,
+and the DMA unit has not been laid out on the current RTL.
 
 Every client ``req_ready`` of the DMA unit comes from registers only. A ready that
 followed the memory-side reset within the cycle, so that no request was taken at the
@@ -598,13 +597,12 @@ tracks apart on a die of 18% utilization (``syn/config.mk``), because at one tra
 neighbouring pins at the die edge left router DRC violations. The units job_fetch, wdec
 and dma have not been laid out on the current RTL and constraints. A layout of the DMA
 unit or of the weight decoder's parent needs the machine to itself (the DMA's fill step
-took 22.6 GB of 23.5 GB on the one-engine RTL), and each needs its blocks laid out in the
-same work folder first.
-The last layouts of job_fetch, wdec and dma were on the one-engine RTL with the earlier
-minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold
-twice where two units meet), so the table below records them and signs off nothing of
-the current block. Each was routed with every check met by its own ``make pnr-UNIT``,
-and ``make pnr`` has never run as one.
+took 22.6 GB of 23.5 GB on the one-engine RTL), and each needs its blocks laid out in
+the same work folder first. The last layouts of job_fetch, wdec and dma were on the
+one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
+which credited 50 ps of hold twice where two units meet), so the table below records
+them and signs off nothing of the current block. Each was routed with every check met by
+its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1

@@ -48,12 +48,14 @@ it at run time.
      - ``bnp_axi_mem``
      - A sparse memory image behind a 512-bit slave. Each burst gets a random latency in
        a set range (1 to 300 cycles by default) and every channel a random back-pressure
-       percentage. Read data of ready IDs is interleaved one beat at a time. Address
-       ranges can answer SLVERR or DECERR on reads or writes, write responses in a range
-       can be held, ARREADY can be closed, and the read bursts of one ID can be given
-       extra latency. Write data lands in the image only when its response is sent. The
-       model checks alignment, length, 4 KB crossings, size, burst type, cache and
-       protection fields, payloads held until ready, and valid and ready never unknown.
+       percentage. Read data of ready IDs is interleaved one beat at a time, or served
+       oldest first, burst by burst, when a rate test or ``+rate_in_order`` asks.
+       Address ranges can answer SLVERR or DECERR on reads or writes, write responses in
+       a range can be held, ARREADY can be closed, and the read bursts of one ID can be
+       given extra latency. Write data lands in the image only when its response is
+       sent. The model checks alignment, length, 4 KB crossings, size, burst type, cache
+       and protection fields, payloads held until ready, and valid and ready never
+       unknown.
    * - interrupt monitor
      - ``bnp_irq_mon``
      - Counts each tenant's interrupt rises, and counts a rise of a tenant outside the
@@ -387,7 +389,7 @@ in ``make test-full``.
 Top-level tests
 ===============
 
-``ref_step``, ``ref_step_latency``, ``bandwidth``, the six ``rate_`` tests,
+``ref_step``, ``ref_step_latency``, ``bandwidth``, the seven ``rate_`` tests,
 ``multi_layer``, ``gru``, ``int4``, ``two_tenants`` and ``addr_carry_full`` run at full
 size in ``make test``. ``accuracy_full``, ``formats_full`` and ``largest_matrix`` run at
 full size in ``make test-full``, and ``make formats-full`` and ``make largest-matrix``
@@ -406,25 +408,26 @@ run the last two alone. The others run at the pnr size.
        the 64,000 cycles of two engines.
    * - ``rate_ref_int8``, ``rate_ref_int8_offset``, ``rate_ref_int4``,
        ``rate_lstm_dense``, ``rate_gru``, ``rate_gru_offset``, ``rate_fc``
-     - steps back to back at 256-cycle latency without back-pressure: the reference
-       step at INT8, the same with every buffer 704 bytes past a 4 KB boundary, the
-       reference step with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells),
-       a GRU with rows of four groups (512 inputs, 512 cells, INT8), the same GRU with
-       every buffer 960 bytes past a 4 KB boundary and a memory that serves ready reads
-       oldest first, and an FC layer of 1,024 one-group rows on 512 inputs. The memory
-       of the others picks a random ready ID for every beat. A test runs two jobs of a few frames on
+     - steps back to back at 256-cycle latency without back-pressure: the reference step
+       at INT8, the same with every buffer 704 bytes past a 4 KB boundary, the reference
+       step with INT4 matrices, a dense INT4 LSTM (512 inputs, 512 cells), a GRU with
+       rows of four groups (512 inputs, 512 cells, INT8), the same GRU with every buffer
+       960 bytes past a 4 KB boundary and a memory that serves ready reads oldest first,
+       and an FC layer of 1,024 one-group rows on 512 inputs. The memory of the others
+       picks a random ready ID for every beat. A test runs two jobs of a few frames on
        different stream groups, then two jobs of more frames, each batch timed from its
        doorbell to the AW of its last completion record. The figure per step is the
        difference of the two times over the difference of their steps, so the start and
        end of a batch cancel. The test prints the step's charge and its read beats as
        the memory formats give them (weights, biases at 8 rows a beat, x and h at one
-       beat a column, cell records at two beats a cell), checks that the extra steps read
-       exactly those beats on the bus and that the model charges the rule's charge, and
-       prints the read port at steady state (cycles with an R beat, and beats, average
-       and peak bursts outstanding of each read ID). Every job is bit-exact, and the
-       bound is checked last (see Performance for each test's bound). ``+rate_latency=N``
-       runs a probe at another latency, which the test prints as outside the targets'
-       conditions, and ``+rate_in_order`` has the memory serve reads oldest first.
+       beat a column, cell records at two beats a cell), checks that the extra steps
+       read exactly those beats on the bus and that the model charges the rule's charge,
+       and prints the read port at steady state (cycles with an R beat, and beats,
+       average and peak bursts outstanding of each read ID). Every job is bit-exact, and
+       the bound is checked last (see Performance for each test's bound).
+       ``+rate_latency=N`` runs a probe at another latency, which the test prints as
+       outside the targets' conditions, and ``+rate_in_order`` has the memory serve
+       reads oldest first.
    * - ``multi_layer``, ``gru``, ``int4``
      - layer types and formats, bit-exact
    * - ``formats``, ``formats_full``
@@ -1250,23 +1253,23 @@ Rows of a fourth kind are set by hand, not drawn. Such a row puts back a fault t
 found in the design and mended, and names a test that catches it on the current RTL.
 There are two. m104 gives the DMA unit's weight read port an in-flight limit of
 ``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS`` is meant
-(``.INFLIGHT`` on line 276 of ``rtl/bnp_dma.sv``). On the RTL before the mend,
-with every buffer off 4 KB boundaries, the fault held the weight stream to 16 bursts in
+(``.INFLIGHT`` on line 276 of ``rtl/bnp_dma.sv``). On the RTL before the mend, with
+every buffer off 4 KB boundaries, the fault held the weight stream to 16 bursts in
 flight and a step of ``rate_ref_int8_offset`` took 49,880 cycles against the limit of
 44,000. Planted on the current RTL, after the decoder's page cut, the same fault lets
 that test pass at 41,402 cycles a step, and ``rate_gru`` and ``rate_gru_offset`` pass
 too (known issue rate-offset-fault). ``dma_pnr`` kills it, because its weight saturation
 phase, in which the weight stream alone offers, requires the weight reads in flight to
-peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. A ``dv/mutants/run`` run of it
-killed it in 44 s.
+peak at ``AXI_MAX_READS``, so m104 names ``dma_pnr``. ``dv/mutants/run m104``, which
+``MUTANTS=m104 make mutants`` runs, killed it in 44 s.
 
 m105 puts back the read arbitration that gave the weight stream every read that freed
 (``WGT_FIRST_READS`` replaced by ``AXI_MAX_READS`` in ``rtl/bnp_dma_issue.sv``, at the
 address channel and the window check alike). On the RTL before the mend
 ``rate_gru_offset`` took 5,671 cycles a step against its bound of 5,578. Planted on the
 current RTL, the DMA checker's assertion that the weight stream passes no waiting read
-above its share stops ``dma_pnr``, so m105 names that test. A ``dv/mutants/run`` run
-of it killed it in 10 s.
+above its share stops ``dma_pnr``, so m105 names that test. ``dv/mutants/run m105``
+killed it in 10 s.
 
 Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
 m65) name the unit test of their unit, the pnr-size one where there are two, in place
@@ -1541,15 +1544,15 @@ row.
 Results
 =======
 
-Every target below is quoted from the requirements or from the Besra-NPU interface
-with its section, and "none stated" marks a figure that they set no target for. A
-figure marked "one-engine RTL" was measured on the RTL of a single row engine, before
-the second engine was added, and has not been measured again. A figure marked
-"before the page cut" was measured with two engines before the weight decoder's
-requests were cut at 4 KB pages, the last change to the RTL. Every other figure is from
-the timed ``make ci`` run on the current RTL (CI time, below), and its row names
-``make ci`` with the test or target inside it that gave the figure, unless the row or
-its section names another run. A miss is marked as one in the result.
+Every target below is quoted from the requirements or from the Besra-NPU interface with
+its section, and "none stated" marks a figure that they set no target for. A figure
+marked "one-engine RTL" was measured on the RTL of a single row engine, before the
+second engine was added, and has not been measured again. A figure marked "before the
+page cut" was measured with two engines before the weight decoder's requests were cut at
+4 KB pages. Every other figure is from the timed ``make ci`` run on the current RTL (CI
+time, below), and its row names ``make ci`` with the test or target inside it that gave
+the figure, unless the row or its section names another run. A miss is marked as one in
+the result.
 
 Performance
 -----------
@@ -1557,7 +1560,7 @@ Performance
 The step rates of the two engines are in one table. Each test runs steps of two jobs
 back to back at full size, 256 cycles of latency and no back-pressure, and prints the
 figure per step, the step's charge and its read beats (the table of top-level tests
-gives how they are timed). The bound of the last three is 5% above the larger of the
+gives how they are timed). The bound of the last four is 5% above the larger of the
 charge and the read beats (Besra-NPU interface, Limits). Each test can also be run alone
 as ``make test-NAME``. Every row is from its run in the coverage build of the timed
 ``make ci``, on the current RTL with the group queues in register-file macros and the
@@ -1631,9 +1634,9 @@ At 40,576 cycles a step, 1,024 live streams (16 batches x 5 layers x 100 frames/
 8,000 steps a second) need 325 M of the 400 M cycles, and the 40,512 read beats of a
 step come to 20.74 GB/s of the port's 25.6 GB/s. ``rate_ref_int8`` prints both.
 
-The targets apply wherever the buffers are placed, because the memory formats ask
-only for 64-byte alignment (Besra-NPU interface, Memory formats), and whatever order
-the memory serves its ready reads in. The other rate cases start the weights, biases
+The targets apply wherever the buffers are placed and in whatever order the memory
+serves its ready reads, because the memory formats ask only for 64-byte alignment
+(Besra-NPU interface, Memory formats). The other rate cases start the weights, biases
 and regions on 4 KB boundaries, ``rate_ref_int8_offset`` starts every buffer, rings and
 descriptors included, 704 bytes (11 beats) past one, and ``rate_gru_offset`` 960 bytes
 (15 beats) past one, with a memory that serves reads oldest first. Under that memory a
@@ -1648,15 +1651,17 @@ the current RTL all 60 runs met their bounds, bit-exact, in 1,338 s with two sim
 at a time. The worst figure of each kind was 40,710 cycles a step for ``rate_ref_int8``
 (4,032 bytes, oldest first), 37,536 for ``rate_ref_int4`` (704 bytes, random order),
 65,676 for ``rate_lstm_dense`` (64 bytes, random), 5,437 for ``rate_gru`` (4,032 bytes,
-random) and 2,049 for ``rate_fc``. On the RTL before the read share of DR-26 it gave 58 of
-60, because ``rate_gru`` under oldest-first order took 5,671 cycles a step at 960 bytes and
-5,698 at 1,984. Each random-order run is one draw of the memory model's fixed-seed stream,
-every offset runs the same data, and only the start of the descriptor ring is placed (its
-slots follow 64 bytes apart). At 400 cycles of read latency, outside the targets' conditions,
-``rate_ref_int8_offset`` takes 42,726 cycles a step on the current RTL, and
-``rate_ref_int8`` took 42,840 before the page cut, both with the decoder's 384 weight
-beats outstanding. Both figures come from runs of the test's simulation with
-``+rate_latency=400`` given by hand, which no make target passes.
+random) and 2,049 for ``rate_fc`` (64 and 1,984 bytes, random). On the RTL before the
+read share of DR-26 it gave 58 of 60, because ``rate_gru`` under oldest-first order took
+5,671 cycles a step at 960 bytes and 5,698 at 1,984. Each random-order run is one draw
+of the memory model's fixed-seed stream, every offset runs the same data, and only the
+start of the descriptor ring is placed (its slots follow 64 bytes apart).
+
+At 400 cycles of read latency, outside the targets' conditions, ``rate_ref_int8_offset``
+takes 42,726 cycles a step on the current RTL, and ``rate_ref_int8`` took 42,840 before
+the page cut, both with the decoder's 384 weight beats outstanding. Both figures come
+from runs of the test's simulation with ``+rate_latency=400`` given by hand, which no
+make target passes.
 
 .. list-table::
    :header-rows: 1
@@ -1695,10 +1700,10 @@ beats outstanding. Both figures come from runs of the test's simulation with
    * - reads and writes outstanding at 250 to 300 cycles of latency, and the read port
        at 256 cycles, DMA unit test, pnr size
      - 32 reads and 16 writes reached and never exceeded, and 32 weight reads in the
-       phase where the weight stream alone offers. With four read clients backlogged with 16-beat reads
-       and no back-pressure, R carried a beat in 4,000 of 4,000 cycles after warm-up at
-       256 cycles of latency and again at 250 to 260, against the test's floor of 99%.
-       One beat per cycle each way is checked at 1 to 4 cycles.
+       phase where the weight stream alone offers. With four read clients backlogged
+       with 16-beat reads and no back-pressure, R carried a beat in 4,000 of 4,000
+       cycles after warm-up at 256 cycles of latency and again at 250 to 260, against
+       the test's floor of 99%. One beat per cycle each way is checked at 1 to 4 cycles.
      - 32 reads and 16 writes outstanding (Requirements, Units), which keep the port
        full at up to 256 cycles of latency (Requirements, Sizing)
      - ``make ci`` (test ``dma_pnr``)

@@ -106,9 +106,10 @@ its target and the run that measured it, and Besra-NPU implementation the synthe
 layout figures. A row marked "release 1.0" was measured on the RTL of release 1.0, with
 one row engine, and has not been measured again since the second engine was added. The
 rates are per step within two jobs of many frames running side by side, at full size,
-and at 256 cycles of latency without back-pressure unless the row says otherwise. They
-hold for any placement that the memory formats allow. The cycle figures come from
-the test suite of the timed `make ci` run on the current RTL.
+and at 256 cycles of latency without back-pressure unless the row says otherwise. The
+interface asks for them at any placement that the memory formats allow, and `make
+rate-sweep` measures six page offsets under two read orders of the memory. The other
+cycle figures come from the test suite of the timed `make ci` run on the current RTL.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -121,7 +122,7 @@ the test suite of the timed `make ci` run on the current RTL.
 | GRU, rows of four groups | 5,425 cycles per step, bit-exact | at most 5,578 (5% above the 5,312 read beats) | `make ci` (test `rate_gru`) |
 | the same with every buffer 960 bytes past a 4 KB boundary, from a memory that serves reads oldest first | 5,335 cycles per step, bit-exact | at most 5,578 | `make ci` (test `rate_gru_offset`) |
 | FC, rows of one group | 2,047 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make ci` (test `rate_fc`) |
-| the five step rates with every buffer at six page offsets, each under both read orders of the memory | 60 of 60 within their bounds, bit-exact; the closest, GRU at 4,032 bytes, 5,437 cycles per step | the bounds above at any placement | `make rate-sweep` |
+| the five step rates with every buffer at six page offsets, each under both read orders of the memory | 60 of 60 within their bounds, bit-exact; the closest to its bound, GRU at 4,032 bytes in random order, 5,437 cycles per step (2.5% under 5,578) | the bounds above at any placement | `make rate-sweep` |
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
 | `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
@@ -132,7 +133,7 @@ the test suite of the timed `make ci` run on the current RTL.
 | accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL. Earlier, 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt, before the last changes to the DMA's weight port and the decoder's request sizing | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
-| layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +11.3 ps (wdec_queue, BC). job_fetch, wdec and dma not yet laid out on it (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` |
+| layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +11.3 ps (wdec_queue, BC). job_fetch, wdec and dma not yet laid out on it (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` where laid out under the earlier minimum delays |
 
 ## Known issues
 
