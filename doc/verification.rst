@@ -1673,12 +1673,12 @@ make target passes.
      - measured by
    * - reference projected-LSTM layer-step, full size, 64 streams, doorbell to
        interrupt, 256-cycle latency, 30% random back-pressure
-     - 59,792 cycles, bit-exact
+     - 60,049 cycles, bit-exact
      - at most 80,000 cycles, bit-exact to the model, at 256-cycle latency with 30%
        random backpressure (Requirements, Use cases)
      - ``make ci`` (test ``ref_step``)
    * - the same, against the target of two engines
-     - 59,907 cycles, bit-exact
+     - 59,996 cycles, bit-exact
      - at most 64,000 cycles, bit-exact (Besra-NPU interface, Limits)
      - ``make ci`` (test ``ref_step_latency``)
    * - back-to-back reference steps, full size, 256-cycle latency, 30% back-pressure

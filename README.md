@@ -113,8 +113,8 @@ cycle figures come from the test suite of the timed `make ci` run on the current
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 59,907 cycles, bit-exact | at most 64,000 cycles | `make ci` (test `ref_step_latency`) |
-| the same against the requirement | 59,792 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make ci` (test `ref_step`) |
+| reference layer-step, doorbell to interrupt, 256-cycle latency, 30% back-pressure | 59,996 cycles, bit-exact | at most 64,000 cycles | `make ci` (test `ref_step_latency`) |
+| the same against the requirement | 60,049 cycles, bit-exact | at most 80,000 cycles, bit-exact | `make ci` (test `ref_step`) |
 | reference steps at INT8 | 40,576 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8`) |
 | the same with every buffer 704 bytes past a 4 KB boundary | 40,574 cycles per step, bit-exact | at most 44,000 | `make ci` (test `rate_ref_int8_offset`) |
 | reference steps, INT4 gate and projection matrices | 37,528 cycles per step, bit-exact | at most 39,000 | `make ci` (test `rate_ref_int4`) |
