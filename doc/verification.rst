@@ -1874,12 +1874,12 @@ Tests, proofs and CI
      - passed
      - each tested (Requirements, Verification)
      - ``make ci`` (tests ``corner`` and ``reset_writes``)
-   * - ``make test`` suite, 25 unit and 48 top-level tests
-     - 73 passed and none failed in the coverage build of the timed ``make ci`` run on
-       the current RTL, ``accuracy`` included. ``merge_stall`` saw 11 waits of an
+   * - ``make test`` suite, 25 unit and 49 top-level tests
+     - 74 passed and none failed in the coverage build of the timed ``make ci`` run on
+       the current RTL, ``accuracy`` included. ``merge_stall`` saw 12 waits of an
        engine at the merge for a column that the other engine owed while it took
-       groups, 8 of them on a unit of an older step (across a step boundary), the
-       longest 63 cycles.
+       groups, 6 of them on a unit of an older step (across a step boundary), the
+       longest 94 cycles.
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make ci`` (``make coverage``)

@@ -124,7 +124,7 @@ cycle figures come from the test suite of the timed `make ci` run on the current
 | FC, rows of one group | 2,047 cycles per step, bit-exact | at most 2,150 (5% above the charge of 2,048) | `make ci` (test `rate_fc`) |
 | the five step rates with every buffer at six page offsets, each under both read orders of the memory | 60 of 60 within their bounds, bit-exact; the closest to its bound, GRU at 4,032 bytes in random order, 5,437 cycles per step (2.5% under 5,578) | the bounds above at any placement | `make rate-sweep` |
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
-| `make test` suite, 73 tests | 73 of 73 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
+| `make test` suite, 74 tests | 74 of 74 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
 | proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks time out, at 300 s in the timed `make ci` run and at 1,200 s under `make formal` before the decoder's page cut (known issues). | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
 | CI time on two cores | 134.5 minutes, passed, on two cores (taskset -c 0,1) beside two layout flows, with 15,424 s of processor time, so a miss of the 90 minutes (stages in Besra-NPU verification, Results, and known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
