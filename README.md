@@ -126,10 +126,10 @@ cycle figures come from the test suite of the timed `make ci` run on the current
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
 | `make test` suite, 74 tests | 74 of 74 passed in the coverage build of the timed `make ci` run on the current RTL, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
-| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks time out, at 300 s in the timed `make ci` run and at 1,200 s under `make formal` before the decoder's page cut (known issues). | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
+| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines: its rules and state tasks prove, but its two walk tasks time out, at 300 s in the timed `make ci` run and at 1,200 s under `make formal` before the decoder's page cut (known issues). In the `make ci` run on the current RTL, on three cores beside a synthesis, the bounded task `row_count_wdec_bmc` reached its 1,200 s limit and failed the run; alone it held to depth 10 in 538 s. | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
 | CI time on two cores | 134.5 minutes, passed, on two cores (taskset -c 0,1) beside two layout flows, with 15,424 s of processor time, so a miss of the 90 minutes (stages in Besra-NPU verification, Results, and known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 97.9% of lines or more and at least 95.5% of branches, 137 of 137 bins hit, in the timed `make ci` run on the current RTL | 90% of lines and branches, and the cover points | `make coverage` |
-| mutation testing, 88 faults | 78 killed (m104 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in a `make ci` run on the current RTL on three cores | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| mutation testing, 89 faults | 79 killed (m104 and m105 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in a `make ci` run on the current RTL on three cores, which failed as a whole on the time-out of the bounded proof task `row_count_wdec_bmc` | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL. Earlier, 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt, before the last changes to the DMA's weight port and the decoder's request sizing | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
