@@ -13,8 +13,7 @@ A figure below names the make target that measured it and says when it is not fr
 current RTL.
 
 A layout figure below is of the current RTL, timed against the current constraints,
-unless it says otherwise. The full-size synthesis figures are from the two-engine RTL
-before the last changes to the DMA's weight port and the decoder's request sizing.
+unless it says otherwise. The full-size synthesis figures are from the current RTL.
 
 Status
 ======
@@ -32,8 +31,8 @@ against the last runs.
      - measured by
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
-     - WNS +770.5 ps, TNS 0, worst path from the scheduler's step command to its
-       completion record, on the two-engine RTL
+     - WNS +768.3 ps, TNS 0, no unconstrained endpoint, worst path from the
+       scheduler's step command to its completion record, on the current RTL
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
@@ -69,9 +68,9 @@ flow's checks. Resets are left out of that timing, because they are not buffered
 placement. No wire load is applied before placement, so the slack is optimistic by the
 wires.
 
-The last run, on the two-engine RTL, took 74 minutes on a machine shared with other
-jobs, most of it in Yosys on mostly one core, with a peak of 13.5 GB in the step that
-links and times the netlist. The flow found no latch, loop, unmapped cell or net with
+The last run, on the current RTL, took 109 minutes on a machine shared with a CI run
+and other jobs, 98 of them in Yosys on one core (10.5 GB at its peak), with a peak of
+13.5 GB in the step that links the netlist and writes its database. The flow found no latch, loop, unmapped cell or net with
 two drivers, and no memory was left to flops. Every path met setup, and its timing is
 given in Status. The units of a row engine are summed over both engines.
 
@@ -88,14 +87,14 @@ given in Status. The units of a row engine are summed over both engines.
      - 64,070
      - 19,899
    * - sched
-     - 174,753
-     - 22,020
+     - 174,838
+     - 22,030
    * - dma
-     - 150,584
-     - 36,566
+     - 152,903
+     - 36,876
    * - wdec
-     - 73,237
-     - 27,440
+     - 72,749
+     - 27,378
    * - opbuf
      - 126,892
      - 211,165
@@ -106,21 +105,21 @@ given in Status. The units of a row engine are summed over both engines.
      - 931,233
      - 106,459
    * - cell (two engines)
-     - 661,939
-     - 78,798
+     - 661,931
+     - 78,796
    * - state
      - 59,196
      - 23,063
    * - contain
-     - 63,701
-     - 9,170
+     - 64,251
+     - 9,210
    * - whole block
-     - 4,387,011
-     - 777,574
+     - 4,389,469
+     - 777,876
 
-The area includes 180 RAM macros: 152 of 64 x 256, 8 of 256 x 256 and 20 register
-files of 64 x 64 (the weight decoder's group queues, five tiles a bank). Release 1.0 had 2,447,463 cells and 112
-macros.
+The area includes 180 RAM macros: 152 of 64 x 256, 8 of 256 x 256 and 20 register files
+of 64 x 64 (the weight decoder's group queues, five tiles a bank). Release 1.0 had
+2,447,463 cells and 112 macros.
 
 RAM macros
 ==========

@@ -132,7 +132,7 @@ cycle figures come from the test suite of the timed `make ci` run on the current
 | mutation testing, 89 faults | 79 killed (m104 and m105 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in a `make ci` run on the current RTL on three cores, which failed as a whole on the time-out of the bounded proof task `row_count_wdec_bmc` | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | passed at the pnr size in the coverage build of the timed `make ci` run on the current RTL. Earlier, 100.000% within 3 LSB and none beyond 8 on two engines before the group queues moved into macros, and 99.9999% at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed, every control output known after reset, memory image equal to the model (release 1.0). The same bench on the two-engine RTL with the register-file macro models passed, 1,206 cycles doorbell to interrupt, before the last changes to the DMA's weight port and the decoder's request sizing | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
-| full-size synthesis at 400 MHz | 4,387,011 cells and 180 RAM macros, setup met at WC before placement with +770.5 ps, on the two-engine RTL before the last changes to the DMA's weight port and the decoder's request sizing | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
+| full-size synthesis at 400 MHz | 4,389,469 cells and 180 RAM macros, setup met at WC before placement with +768.3 ps and no unconstrained endpoint, on the current RTL | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
 | layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +11.3 ps (wdec_queue, BC). job_fetch, wdec and dma not yet laid out on it (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` where laid out under the earlier minimum delays |
 
 ## Known issues
@@ -142,6 +142,6 @@ failing tests, uncovered lines, weaknesses of the tests and proofs, missed targe
 departures from the requirements. The `CONFIG` register and `sw/include/bnp_regs.h` still
 give release 1.0, with minor release 0, and the release that carries the second row
 engine has not been named. The layout of the units that Besra-NPU implementation lists
-as not yet laid out, the full-size synthesis and the gate-level run of the netlist have
-not run on the current RTL, and the full-size tests of `make test-full` and the random
+as not yet laid out and the gate-level run of the netlist have not run on the current
+RTL, and the full-size tests of `make test-full` and the random
 regression not on the two-engine RTL.
