@@ -1695,7 +1695,8 @@ module tb_dma;
     $display("tb_dma: %0d read addresses in 2000 cycles, %0d of them weight", window_ar,
              window_weight);
     if (window_ar < 1900) fail("read address channel below one burst per cycle");
-    if (window_weight < 1900) fail("weight stream below its share did not go first on the read addresses");
+    if (window_weight < 1900)
+      fail("weight stream below its share did not go first on the read addresses");
     window_r = 0;
     window_w = 0;
     len_mode = 2;
