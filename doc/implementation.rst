@@ -38,12 +38,12 @@ against the last runs.
      - ``make synth``
    * - layout of each unit at the proof size, 2,500 ps, WC and BC, ports timed against
        the clock at the unit's own flops
-     - on the current RTL, opbuf, contain, state, mac, host_if, sched, cell,
+     - on the current RTL, opbuf, contain, state, mac, host_if, sched, job_fetch, cell,
        wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed, each
        meeting every check against the current constraints, with a worst setup WNS of
-       +243.2 ps (wdec_unpack, WC), a worst hold WNS of +11.3 ps (wdec_queue, BC), and
-       no router DRC violation or unrouted net. job_fetch, wdec and dma not yet laid out
-       on it (see Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
+       +243.2 ps (wdec_unpack, WC), a worst hold WNS of +10.8 ps (job_fetch, BC), and
+       no router DRC violation or unrouted net. wdec and dma not yet laid out on it
+       (see Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
        ``make pnr-report-UNIT`` where it ran under the earlier minimum delays, and
        ``make pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
@@ -527,6 +527,15 @@ three threads.
      - 3,563, 30%
      -
      - 120 min, 10.9 GB
+   * - job_fetch
+     - 23,901, 681 and 2 after routing
+     - 2,359
+     - routed, every check met
+     - +1,008.6 / +1,372.1
+     - +26.2 / +10.8
+     - 10,153, 36%
+     - 4 of 64 x 256
+     - 78 min, 12.1 GB, of which 32 min held stopped for memory
    * - cell
      - 34,744, 0
      - 1,018
@@ -593,15 +602,17 @@ three threads.
 
 wdec_unpack was laid out directly under the current constraints, with its pins two
 tracks apart on a die of 18% utilization (``syn/config.mk``), because at one track apart
-neighbouring pins at the die edge left router DRC violations. The units job_fetch, wdec
-and dma have not been laid out on the current RTL and constraints. A layout of the DMA
-unit or of the weight decoder's parent needs the machine to itself (the DMA's fill step
-took 22.6 GB of 23.5 GB on the one-engine RTL), and each needs its blocks laid out in
-the same work folder first. The last layouts of job_fetch, wdec and dma were on the
-one-engine RTL with the earlier minimum delays (100 ps on inputs and -50 ps on outputs,
-which credited 50 ps of hold twice where two units meet), so the table below records
-them and signs off nothing of the current block. Each was routed with every check met by
-its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
+neighbouring pins at the die edge left router DRC violations. job_fetch was laid out
+directly under the current constraints too, and its fill step, which routes again around
+the fill cells, took 18 minutes at 13.3 GB. The units wdec and dma have not been laid
+out on the current RTL and constraints. A layout of the DMA unit or of the weight
+decoder's parent needs the machine to itself (the DMA's fill step took 22.6 GB of 23.5
+GB on the one-engine RTL), and each needs its blocks laid out in the same work folder
+first. The last layouts of wdec and dma were on the one-engine RTL with the earlier
+minimum delays (100 ps on inputs and -50 ps on outputs, which credited 50 ps of hold
+twice where two units meet), so the table below records them and signs off nothing of
+the current block. Each was routed with every check met by its own ``make pnr-UNIT``,
+and ``make pnr`` has never run as one.
 
 .. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
    :header-rows: 1
@@ -609,9 +620,6 @@ its own ``make pnr-UNIT``, and ``make pnr`` has never run as one.
    * - unit
      - setup WNS, WC / BC (ps)
      - hold WNS, WC / BC (ps)
-   * - job_fetch
-     - +1,046.9 / +1,341.4
-     - +56.5 / +5.2
    * - wdec
      - +221.5 / +977.2
      - +67.5 / +5.2
