@@ -63,10 +63,10 @@ DPI-C.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices,
-bitwuzla and boolector, and Python 3 with NumPy, onnx and onnxruntime. `.ci/run` installs
-the build tools and Python packages that are missing, stops if a simulator or proof tool
-is absent, and runs the test command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang` and its ABC, SymbiYosys with
+yices, bitwuzla and boolector, eqy, and Python 3 with NumPy, onnx and onnxruntime.
+`.ci/run` installs the build tools and Python packages that are missing, stops if a
+simulator or proof tool is absent, and runs the test command:
 
 ```
 make ci
