@@ -40,8 +40,8 @@ lint:
 	$(SLANG) -q --top bnp_top -f rtl/full.f
 	$(SLANG) -q --top bnp_top -f rtl/pnr.f
 
-# Unit tests at the pnr size and those without a size, and every top-level test but the
-# long ones, with a closing count. The full-size unit tests and the long top-level tests
+# Every unit test but the full-size twin of a pnr-size one, and every top-level test but
+# the long ones, with a closing count. The full-size twins and the long top-level tests
 # run under test-full, outside CI.
 UNIT_FULL = $(foreach t,$(UNIT_TESTS),$(if $(filter $(t)_pnr,$(UNIT_TESTS)),$(t)))
 UNIT_CI = $(filter-out $(UNIT_FULL),$(UNIT_TESTS))

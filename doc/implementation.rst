@@ -161,7 +161,7 @@ endpoint and a DRC report that agrees with the router's own count.
 
 The flow does not run a stage again when a file under ``syn/`` changes, so ``make
 pnr-UNIT`` starts from an empty work folder. ``PNR_KEEP=1`` keeps the folder, to resume
-a run that stopped part way. When every check passes, the report writes
+a run that stopped part way. When every check passes, ``make pnr-UNIT`` writes
 ``signoff.txt`` in the unit's work folder with the figures, the commit and the files
 changed under ``rtl/`` and ``syn/``.
 
@@ -191,15 +191,13 @@ activation unit is its own module (``bnp_act_lane``). The DMA unit has one windo
 for the five read clients (the weight stream first below its share) and one for the two
 write clients, and each write port takes client beats through a two-beat intake queue.
 The activation unit (55,915 cells after synthesis with its two lanes) and the DMA unit
-(83,470 with its three blocks)
-still stay above 40,000, because what remains is the arithmetic of one row per cycle and
-the 512-bit data paths and queues of seven clients, so both are laid out from blocks.
-Their counts add up the synthesis steps of ``make pnr-UNIT`` for the parent and for each
-block. The two-engine weight decoder is laid out from blocks too (see Weight decoder
-from blocks).
+(83,470 with its three blocks) still stay above 40,000, because what remains is the
+arithmetic of one row per cycle and the 512-bit data paths and queues of seven clients,
+so both are laid out from blocks. Their counts add up the synthesis steps of ``make
+pnr-UNIT`` for the parent and for each block. The two-engine weight decoder is laid out
+from blocks too (see Weight decoder from blocks).
 
-Detailed routing times and memory are given for each unit in Results. A unit the size of
-the job fetcher is run with nothing else large beside it.
+Detailed routing times and memory are given for each unit in Results.
 
 Constraints and the port timing model
 -------------------------------------
@@ -362,10 +360,10 @@ In the parent's synthesis, ``syn/blocks.tcl`` turns every elaborated copy of a b
 into one black box with the block's name, so the block's RTL never reaches the parent's
 netlist. The frontend's own black-boxing cannot be used, because it refuses a module
 with an interface port, and the write port has one. For the same reason the block models
-stay out of ``ADDITIONAL_LIBS``, which only the fakeram views fill, and each corner
-reads only its own model of each block. The flow's ``BLOCKS`` mechanism is not used,
-because it expects a config per block and a single typical-corner model, while every run
-here comes from one config with two corners.
+stay out of ``ADDITIONAL_LIBS``, which only the fakeram and fakeregfile views fill, and
+each corner reads only its own model of each block. The flow's ``BLOCKS`` mechanism is
+not used, because it expects a config per block and a single typical-corner model, while
+every run here comes from one config with two corners.
 
 A block routes on M2 to M5, and its power grid (``syn/pdn_block.tcl``) comes up on M5
 stripes. The parent's grid (``syn/pdn_parent.tcl``) runs M6 straps across the blocks and
@@ -526,7 +524,7 @@ three threads.
      - +26.2 / +10.8
      - 10,153, 36%
      - 4 of 64 x 256
-     - 78 min, 12.1 GB, of which 32 min held stopped for memory
+     - 46 min, 12.1 GB
    * - cell
      - 34,744, 0
      - 1,018
@@ -595,8 +593,8 @@ wdec_unpack was laid out directly under the current constraints, with its pins t
 tracks apart on a die of 18% utilization (``syn/config.mk``), because at one track apart
 neighbouring pins at the die edge left router DRC violations. job_fetch, wdec_queue,
 dma_wfeed and dma_wrport were laid out directly under the current constraints too. The
-fill step of job_fetch, which routes again around the fill cells, took 18 minutes at
-13.3 GB. The units wdec and dma are not signed off on the current RTL and constraints. A
+fill step of job_fetch, which routed the nets of its two hold buffers again, took 18
+minutes at 13.3 GB. The units wdec and dma are not signed off on the current RTL and constraints. A
 layout of either parent needs the machine to itself and its blocks laid out in the same
 work folder first. The DMA parent's layout on the current RTL, after its blocks above,
 routed every net with no router DRC violation in 67 minutes at 22.0 GB with four

@@ -55,7 +55,7 @@ AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├
 
 The documents are in `doc/`. Besra-NPU interface specifies the ports, registers, memory
 formats and arithmetic, Besra-NPU architecture describes the units, and Design review
-keeps the cases that broke the plan. Besra-NPU verification describes how the block is
+keeps the faults found in the architecture and how each was mended. Besra-NPU verification describes how the block is
 tested, proved and measured, with every measured figure against its target. Besra-NPU
 implementation describes synthesis and layout, with the figures of each unit. Software
 sees the block through `sw/include/bnp_regs.h`, which the testbench also reads through
@@ -80,9 +80,9 @@ the OpenROAD flow on ASAP7 in `$FLOW_HOME` and run outside CI.
 | target | what it runs |
 |---|---|
 | `make lint`, `make elab` | Verilator and slang lint, and Yosys elaboration, of the full (16 x 64) and pnr (4 x 8) builds |
-| `make test` | the unit tests at the pnr size or without a size and the top-level tests except the long ones, closing with `N passed, N failed` |
+| `make test` | every unit test but the full-size twins of the pnr-size ones, and the top-level tests except the long ones, closing with `N passed, N failed` |
 | `make test-NAME` | one test directory under `dv/unit` or `dv/top` |
-| `make test-full` | the unit tests at full size and the long top-level tests |
+| `make test-full` | the full-size twins of the pnr-size unit tests, and the long top-level tests |
 | `make regress` | the random test on many seeds |
 | `make rate-sweep` | the five step rates with every buffer at six page offsets, under both read orders of the memory |
 | `make coverage` | the `make test` suite with line and covergroup coverage, and the per-unit report |
