@@ -119,6 +119,22 @@ PNR_FLOW = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WO
 
 PNR_KEEP ?=
 PNR_SIGNOFF = $(PNR_WORK)/$*/signoff.txt
+PNR_RESULTS = $(PNR_WORK)/$*/results/asap7/bnp_$*/base
+
+# Hold repair on the routed wires between the flow's routing and fill steps, each step
+# of syn/route_hold.tcl a process of its own. A finished repair leaves 5_2_hold.done
+# newer than the routing it leaves behind.
+PNR_HOLD_STEP = BNP_ROUTE_HOLD_STEP=$(1) $(PNR_FLOW) run \
+  RUN_SCRIPT=$(CURDIR)/syn/route_hold.tcl RUN_LOG_NAME_STEM=5_2_hold_$(1)
+PNR_ROUTE_HOLD = set -e; results=$(PNR_RESULTS); \
+  if ! [ $$results/5_2_hold.done -nt $$results/5_2_route.odb ]; then \
+    $(call PNR_HOLD_STEP,repair); \
+    if [ -f $$results/5_2_hold.odb ]; then \
+      $(call PNR_HOLD_STEP,route); \
+      $(call PNR_HOLD_STEP,check); \
+    fi; \
+    touch $$results/5_2_hold.done; \
+  fi
 
 # Abstract and stamp of each block of a parent
 PNR_BLOCK_CHECK = set -o pipefail; rm -f $(PNR_SIGNOFF); \
@@ -155,6 +171,8 @@ $(addprefix pnr-,$(ALL_PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@$(PNR_BLOCK_CHECK)
 	$(if $(filter-out 0,$(PNR_KEEP)),,rm -rf $(PNR_WORK)/$*)
+	$(PNR_FLOW) 5_2_route
+	@$(PNR_ROUTE_HOLD)
 	$(PNR_FLOW) finish $(if $(filter $*,$(PNR_BLOCKS)),generate_abstract)
 	@$(PNR_REPORT)
 

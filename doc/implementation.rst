@@ -269,15 +269,15 @@ kept.
 Hold is repaired once more on the routed wires, because the clock tree as routed reaches
 the RAM macros later than the estimate had it. Without this step, the routings of the
 job fetcher and the weight decoder on the one-engine RTL left RAM data pins 11.5 ps and
-6.8 ps short of hold at BC. ``syn/route_hold.tcl`` runs on the routed unit at the start
-of the fill cell step. It extracts the unit, reads the extracted parasitics and repairs
-hold to the same 10 ps margin. When hold on the routed wires is below the margin, the
-repair runs and the unit is routed a second time, and that routing must leave the clock
-as the repair saw it. Every cell on a clock net is fixed while the new buffers are
-legalized. Only the wires of the nets that a new buffer splits or that reach a moved or
-resized cell are removed, and global routing gives guides to those nets alone. The
-detailed router then starts on the wiring as loaded, routes the removed nets first and
-keeps the others (its incremental mode).
+6.8 ps short of hold at BC. ``syn/route_hold.tcl`` runs on the routed unit between the
+flow's routing and fill cell steps. It extracts the unit, reads the extracted parasitics
+and repairs hold to the same 10 ps margin. When hold on the routed wires is below the
+margin, the repair runs and the unit is routed a second time, and that routing must
+leave the clock as the repair saw it. Every cell on a clock net is fixed while the new
+buffers are legalized. Only the wires of the nets that a new buffer splits or that reach
+a moved or resized cell are removed, and global routing gives guides to those nets
+alone. The detailed router then starts on the wiring as loaded, routes the removed nets
+first and keeps the others (its incremental mode).
 
 The group queue block skips the flow's repair after global routing
 (``SKIP_INCREMENTAL_REPAIR``), because on that block the global router of the installed
@@ -286,17 +286,22 @@ at every thread count and placement density tried. Its hold is repaired in CTS a
 the routed wires. ``syn/report`` then checks that the global routing log shows no repair
 and says in the sign-off that the config skipped it.
 
-The step runs in the fill cell step and not right after detailed routing, because a
-router that has run in the same process routes every net again. Extraction in turn
-rewrites the wires it reads, after which the router no longer recognizes the wiring it
-is meant to keep, so the extraction before the repair runs in a second process on the
-routed unit's file. The router may still touch a kept net where it clears a violation
-next to a new buffer, so the step compares the wiring of every clock net before and
-after. ``syn/report --pnr`` prints the hold on the routed wires, after the repair and
-after the second routing, and the clock nets changed with their change in wire length.
-A unit whose second routing moves the clock shows it there, and the sign-off check of
-hold at both corners catches what it costs. In the weight decoder's layout on the
-one-engine RTL the second routing changed 0.18 um of wire on 16 of 362 clock nets.
+``make pnr-UNIT`` runs the repair, the second routing and the hold check after it as
+three processes of their own. A router that has run in the same process routes every net
+again, and the second routing, run beside the timer and the parasitics of the repair,
+would need their memory on top of its own. The repair writes the unit with its new
+buffers and the guides of the nets it touched, the second routing replaces the flow's
+routing result with its own and keeps the first routing beside it, and the fill cell
+step then takes the result as the flow's own. Extraction in turn rewrites the wires it
+reads, after which the router no longer recognizes the wiring it is meant to keep, so
+each extraction runs in a further process on the unit's file. The router may still touch
+a kept net where it clears a violation next to a new buffer, so the step compares the
+wiring of every clock net before and after. ``syn/report --pnr`` prints the hold on the
+routed wires, after the repair and after the second routing, and the clock nets changed
+with their change in wire length. A unit whose second routing moves the clock shows it
+there, and the sign-off check of hold at both corners catches what it costs. In the
+weight decoder's layout on the one-engine RTL the second routing changed 0.18 um of wire
+on 16 of 362 clock nets.
 
 Blocks of act, dma and wdec
 ---------------------------

@@ -173,8 +173,7 @@ endif
 # routed ones can take a few picoseconds back. Sign-off checks hold against zero.
 export HOLD_SLACK_MARGIN = 10
 
-# Hold is repaired once more on the routed wires, before fill cells
-# (syn/route_hold.tcl). The flow drops HOLD_SLACK_MARGIN before routing, so the margin
-# is passed on by a name of ours.
+# Hold is repaired once more on the routed wires, between the routing and fill steps
+# (syn/route_hold.tcl, run by make pnr-UNIT). The flow drops HOLD_SLACK_MARGIN in its
+# routing steps, so the margin is passed on by a name of ours.
 export BNP_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
-export PRE_FILLCELL_TCL = $(BNP_ROOT)/syn/route_hold.tcl
