@@ -29,8 +29,7 @@ against the last runs.
    * - full-size synthesis, setup at 2,500 ps at the WC corner before placement, resets
        excluded
      - WNS +768.3 ps, TNS 0, no unconstrained endpoint, worst path from the
-       scheduler's step command to its completion record, on the RTL before the group
-       queue's reset gate on its bank writes
+       scheduler's step command to its completion record
      - the full size synthesized and timed at one clock near 400 MHz, failing paths
        fixed in the RTL (Requirements, Verification and sign-off)
      - ``make synth``
@@ -66,13 +65,11 @@ flow's checks. Resets are left out of that timing, because they are not buffered
 placement. No wire load is applied before placement, so the slack is optimistic by the
 wires.
 
-The last run, on the RTL before the group queue's reset gate on its bank writes (one AND
-gate per bank write enable), took 109 minutes on a machine shared with a CI run and
-other jobs, 98 of them in Yosys on one core (10.5 GB at its peak), with a peak of 13.5
-GB in the step that links the netlist and writes its database. The flow found no latch,
-loop, unmapped cell or net with two drivers, and no memory was left to flops. Every path
-met setup, and its timing is given in Status. The units of a row engine are summed over
-both engines.
+The run took 76 minutes, 73 of them in Yosys on one core (10.5 GB at its peak), with a
+peak of 13.5 GB in the step that links the netlist and writes its database. The flow
+found no latch, loop, unmapped cell or net with two drivers, and no memory was left to
+flops. Every path met setup, and its timing is given in Status. The units of a row
+engine are summed over both engines.
 
 .. list-table:: Full-size synthesis, ``make synth``
    :header-rows: 1
@@ -93,8 +90,8 @@ both engines.
      - 152,903
      - 36,876
    * - wdec
-     - 72,749
-     - 27,378
+     - 71,641
+     - 27,329
    * - opbuf
      - 126,892
      - 211,165
@@ -114,8 +111,8 @@ both engines.
      - 64,251
      - 9,210
    * - whole block
-     - 4,389,469
-     - 777,876
+     - 4,388,361
+     - 777,825
 
 The area includes 180 RAM macros: 152 of 64 x 256, 8 of 256 x 256 and 20 register files
 of 64 x 64 (the weight decoder's group queues, five tiles a bank). Release 1.0 had

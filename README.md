@@ -130,7 +130,7 @@ formats allow.
 | mutation testing, 89 faults | 79 killed (m104 and m105 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in 1,646 s for the whole table | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | passed at the pnr size, and 99.9999% within 3 LSB and none beyond 8 at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed on the current RTL, every control output known after reset, memory image equal to the model, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
-| full-size synthesis at 400 MHz | 4,389,469 cells and 180 RAM macros, setup met at WC before placement with +768.3 ps and no unconstrained endpoint, on the RTL before the group queue's reset gate on its bank writes (one AND gate per bank) | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
+| full-size synthesis at 400 MHz | 4,388,361 cells and 180 RAM macros, setup met at WC before placement with +768.3 ps and no unconstrained endpoint | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
 | layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +1.8 ps (wdec_queue, BC). wdec and dma not signed off on it: the DMA parent routed with no DRC violation, but its second routing after the hold repair on the routed wires ran out of memory (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` where laid out under the earlier minimum delays |
 
 ## Known issues
