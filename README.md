@@ -73,9 +73,9 @@ make ci
 ```
 
 `make ci` runs lint, elaboration, the proofs, the `make test` suite with coverage and
-the mutation table, and fails if any of them fails. It is meant to finish within 90
-minutes on a two-core machine, which it does not (see Results). Synthesis and layout use
-the OpenROAD flow on ASAP7 in `$FLOW_HOME` and run outside CI.
+the mutation table, and fails if any of them fails. It finishes within 90 minutes on a
+two-core machine (see Results). Synthesis and layout use the OpenROAD flow on ASAP7 in
+`$FLOW_HOME` and run outside CI.
 
 | target | what it runs |
 |---|---|
@@ -101,8 +101,8 @@ builds may use.
 
 ## Results
 
-Unless a row says otherwise, a figure comes from a `make ci` run on the current RTL,
-which passed in 61 minutes on three cores beside a layout flow. A row marked "release
+Unless a row says otherwise, a figure comes from the timed `make ci` run on the current
+RTL, which passed in 73.5 minutes on two cores beside layout flows. A row marked "release
 1.0" was measured on the RTL of release 1.0, with one row engine, and has not been
 measured on two engines. The rates are per step within two jobs of many frames running
 side by side, at full size, and at 256 cycles of latency without back-pressure unless
@@ -124,10 +124,10 @@ formats allow.
 | reference steps back to back, 30% back-pressure | 58,730 cycles per step, so 512 live streams take 235 M of 400 M cycles | 295 M of 400 M cycles | `make ci` (test `bandwidth`) |
 | `make test` suite, 74 tests | 74 of 74 passed in the coverage build, `accuracy` included | self-checking tests of the stated targets | `make test`, `make ci` |
 | lint and elaboration | clean, 8 waivers with their reasons | no latch, loop or bad driver | `make lint`, `make elab` |
-| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines, because its two walk tasks time out (300 s in the timed `make ci` run, 1,200 s under `make formal` before the decoder's page cut), although its rules and state tasks prove (known issues). The bounded task `row_count_wdec_bmc` held to depth 10 in 670 s of its 1,200 s limit. | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
-| CI time on two cores | 134.5 minutes, passed, under `taskset -c 0,1` beside two layout flows, with 15,424 s of processor time, so the 90 minutes are missed (stages in Besra-NPU verification, Results, and known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
+| proofs at the proof size | wavefront order, the wait bound of a tenant without debt, tenant windows, window registers, the dealt order of the state deal and column merge, and the MAC array half of the row count for each engine proved. The group queue of one engine is proved at a depth of eight. The decoder half of the row count is not proved for two engines, because its two walk tasks time out (300 s in the timed `make ci` run, 1,200 s under `make formal` before the decoder's page cut), although its rules and state tasks prove (known issues). The bounded task `row_count_wdec_bmc` held to depth 10 in 391 s of its 1,200 s limit. | proved at small sizes | `make ci` (`make formal-ci`), `make formal` |
+| CI time on two cores | 73.5 minutes (4,408 s), passed, under `taskset -c 0,1` beside layout flows on the other cores, so within the 90 minutes but over the half hour (stages in Besra-NPU verification, Results, and known issue ci-time) | about half an hour aimed at, at most 90 minutes | `.ci/run` |
 | coverage | every unit at 97.9% of lines or more and at least 95.5% of branches, 137 of 137 bins hit | 90% of lines and branches, and the cover points | `make coverage` |
-| mutation testing, 89 faults | 79 killed (m104 and m105 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in 1,646 s for the whole table | every survivor killed or proved equivalent, at most two waived | `make ci` |
+| mutation testing, 89 faults | 79 killed (m104 and m105 by `dma_pnr`), 8 proved equivalent, 1 waived and 1 survivor listed as a known issue (m101), in 1,516 s for the whole table | every survivor killed or proved equivalent, at most two waived | `make ci` |
 | accuracy against onnxruntime | passed at the pnr size, and 99.9999% within 3 LSB and none beyond 8 at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed on the current RTL, every control output known after reset, memory image equal to the model, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,388,361 cells and 180 RAM macros, setup met at WC before placement with +768.3 ps and no unconstrained endpoint | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
