@@ -20,11 +20,12 @@ The top-level bench (``dv/tb/tb_top.sv``) instantiates ``bnp_top`` with its flat
 one bus-functional model on each port, the reference model and the cover groups. It is
 built once per size with Verilator, with the bodies of the tests that run at that size,
 and every top-level test of that size runs on the same build. ``dv/tb/build_top`` writes
-the list of bodies into the build folder, so a run of one test builds that body alone. A test is at the pnr size (4 lanes by 8 streams) when its ``flags`` file
-holds ``+define+BNP_PNR``, and at full size (16 by 64) otherwise. The test body is a
-task ``test_NAME`` in ``dv/top/NAME/test_NAME.svh``, inside a named block that keeps its
-parameters, helpers and monitors apart from the other tests, and ``+test=NAME`` picks
-it at run time.
+the list of bodies into the build folder, so a run of one test builds that body alone. A
+test is at the pnr size (4 lanes by 8 streams) when its ``flags`` file holds
+``+define+BNP_PNR``, and at full size (16 by 64) otherwise. The test body is a task
+``test_NAME`` in ``dv/top/NAME/test_NAME.svh``, inside a named block that keeps its
+parameters, helpers and monitors apart from the other tests, and ``+test=NAME`` picks it
+at run time.
 
 .. list-table::
    :header-rows: 1
@@ -875,22 +876,23 @@ the rules on each engine's group stream, and a step reported OK must have handed
 the final group of both. The MAC array half is proved twice, by the nine
 ``row_count_mac`` tasks as engine 0 and by the nine ``row_count_mac_engine1`` tasks as
 engine 1, whose cover task ``row_count_mac_engine1_cover`` also reaches a step in which
-that engine has no unit. On the two-engine decoder the harness cuts both group queues to a depth of eight,
-and the decoder half is split like the MAC array half into four tasks. Task
-``row_count_wdec`` asserts the group rules of both engines, ``row_count_wdec_state``
-ties the step queue entries and the unpacker's registers to each engine's checker
-state, and ``row_count_wdec_walk0`` and ``row_count_wdec_walk1`` each walk every group
-still inside one engine's queue (the three output places, the bank read, the eight bank
-words and the check stage) back to where the unpacker stands. The rules and state tasks
-prove, but the walk tasks have not closed. Before the decoder's requests were cut at
-4 KB pages, neither walk task closed within ``FORMAL_LIMIT`` (1,200 s), and a single
-induction over all the invariants ran past 20 minutes with bitwuzla and 10 with yices.
-On the current RTL the walk tasks have run only in ``make formal-ci``, which gives a
-listed task 300 s, and both timed out there (see the table of times below). The decoder
-half, and with it the end-to-end row count, is therefore not proved for two engines, and
-both walk tasks are listed as known issues. The bounded task ``row_count_wdec_bmc``
-asserts the rules and every invariant from reset and finds no counterexample within 10
-cycles, which is no proof. The decoder's rules run as SVA in every simulation.
+that engine has no unit. On the two-engine decoder the harness cuts both group queues to
+a depth of eight, and the decoder half is split like the MAC array half into four tasks.
+Task ``row_count_wdec`` asserts the group rules of both engines,
+``row_count_wdec_state`` ties the step queue entries and the unpacker's registers to
+each engine's checker state, and ``row_count_wdec_walk0`` and ``row_count_wdec_walk1``
+each walk every group still inside one engine's queue (the three output places, the bank
+read, the eight bank words and the check stage) back to where the unpacker stands. The
+rules and state tasks prove, but the walk tasks have not closed. Before the decoder's
+requests were cut at 4 KB pages, neither walk task closed within ``FORMAL_LIMIT``
+(1,200 s), and a single induction over all the invariants ran past 20 minutes with
+bitwuzla and 10 with yices. On the current RTL the walk tasks have run only in
+``make formal-ci``, which gives a listed task 300 s, and both timed out there (see the
+table of times below). The decoder half, and with it the end-to-end row count, is
+therefore not proved for two engines, and both walk tasks are listed as known issues.
+The bounded task ``row_count_wdec_bmc`` asserts the rules and every invariant from reset
+and finds no counterexample within 10 cycles, which is no proof. The decoder's rules run
+as SVA in every simulation.
 
 The group queue proof (``dv/formal/wdec_queue``) was tried on a planted fault. With the
 same-cycle read credit of room put back in a copy of the RTL, the induction step of its
@@ -938,9 +940,9 @@ The scheduler proofs write their traces to VCD through Yosys ``sim`` from the wi
 file (``vcd_sim``), because the solver's own VCD dump took over ten minutes per cover
 trace of that harness.
 
-The times below are from ``make formal-ci`` in the timed ``make ci`` run of Results, one
-task at a time on one of two cores, beside the coverage run. The depth k of each proof
-is in the table above.
+The times below are from ``make formal-ci`` in the ``make ci`` run of Results, where the
+tasks ran one at a time on one of the two cores, beside the coverage suite. The depth k
+of each proof is in the table above.
 
 .. list-table::
    :header-rows: 1
@@ -950,124 +952,124 @@ is in the table above.
      - time (s)
    * - ``dma_window_prove``
      - proved
-     - 159
+     - 111
    * - ``dma_window_cover``
      - 2 covers reached
-     - 14
+     - 9
    * - ``engine_order_merge``
      - proved
-     - 189
+     - 97
    * - ``engine_order_merge_cover``
      - 5 covers reached
-     - 6
+     - 1
    * - ``engine_order_deal``
      - proved
-     - 10
+     - 4
    * - ``engine_order_deal_cover``
      - 6 covers reached
-     - 8
+     - 3
    * - ``host_windows_prove``
      - proved
-     - 17
+     - 7
    * - ``host_windows_cover``
      - 4 covers reached
-     - 19
+     - 10
    * - ``row_count_wdec``
      - proved
-     - 30
+     - 16
    * - ``row_count_wdec_walk0``
      - time-out at 300 s, listed as a known issue
      - 300
    * - ``row_count_wdec_walk1``
      - time-out at 300 s, listed as a known issue
-     - 301
+     - 300
    * - ``row_count_wdec_state``
      - proved
-     - 114
+     - 62
    * - ``row_count_mac``
      - proved
-     - 15
+     - 13
    * - ``row_count_mac_queue``
      - proved
-     - 18
+     - 14
    * - ``row_count_mac_slots``
      - proved
-     - 258
+     - 128
    * - ``row_count_mac_final``
      - proved
-     - 19
+     - 14
    * - ``row_count_mac_runs``
      - proved
-     - 19
+     - 11
    * - ``row_count_mac_row_chain``
      - proved
-     - 346
+     - 183
    * - ``row_count_mac_group_chain``
      - proved
-     - 177
+     - 120
    * - ``row_count_mac_stages``
      - proved
-     - 20
+     - 13
    * - ``row_count_mac_pipe``
      - proved
-     - 19
+     - 12
    * - ``row_count_mac_engine1``
      - proved
-     - 21
+     - 14
    * - ``row_count_mac_engine1_queue``
      - proved
-     - 27
+     - 17
    * - ``row_count_mac_engine1_slots``
      - proved
-     - 212
+     - 139
    * - ``row_count_mac_engine1_final``
      - proved
-     - 17
+     - 12
    * - ``row_count_mac_engine1_runs``
      - proved
-     - 17
+     - 13
    * - ``row_count_mac_engine1_row_chain``
      - proved
-     - 339
+     - 190
    * - ``row_count_mac_engine1_group_chain``
      - proved
-     - 233
+     - 94
    * - ``row_count_mac_engine1_stages``
      - proved
-     - 20
+     - 12
    * - ``row_count_mac_engine1_pipe``
      - proved
-     - 17
+     - 9
    * - ``row_count_wdec_bmc``
      - no counterexample within depth 10 (bounded, no proof)
-     - 733
+     - 391
    * - ``row_count_wdec_cover``
      - 4 covers reached
-     - 88
+     - 64
    * - ``row_count_mac_cover``
      - 2 covers reached
-     - 61
+     - 31
    * - ``row_count_mac_engine1_cover``
      - 3 covers reached
-     - 85
+     - 44
    * - ``sched_board_prove``
      - proved
-     - 23
+     - 12
    * - ``sched_board_cover``
      - 5 covers reached
-     - 95
+     - 59
    * - ``sched_wait_prove``
      - proved
-     - 53
+     - 37
    * - ``sched_wait_cover``
      - 5 covers reached
-     - 74
+     - 66
    * - ``wdec_queue_prove``
      - proved
-     - 106
+     - 80
    * - ``wdec_queue_cover``
      - 4 covers reached
-     - 3
+     - 1
 
 Coverage
 ========
@@ -1130,10 +1132,10 @@ state writer's pre-seal path, one the clamp of the loader's prefetch count, and 
 the accumulator saturation of the MAC array. Because of the last one, the data cannot
 tell whether the suite saturates an accumulator.
 
-The figures below are from the coverage run of the timed ``make ci`` in Results, on the
-current RTL. The two opbuf lines and the one opbuf branch not hit are guards of the
-loader's prefetch count that no legal step reaches (lines 462-463 and 468 of
-``rtl/bnp_opbuf.sv``), listed with their reason.
+The figures below are from the coverage build of the ``make ci`` run of Results. The two
+opbuf lines and the one opbuf branch not hit are guards of the loader's prefetch count
+that no legal step reaches (lines 462-463 and 468 of ``rtl/bnp_opbuf.sv``), listed with
+their reason.
 
 .. list-table::
    :header-rows: 1
@@ -1166,7 +1168,7 @@ loader's prefetch count that no legal step reaches (lines 462-463 and 468 of
    * - wdec
      - 298 / 298
      - 100.0
-     - 170 / 170
+     - 168 / 168
      - 100.0
    * - opbuf
      - 95 / 97
@@ -1256,19 +1258,19 @@ Rows of a fourth kind are set by hand, not drawn. Such a row puts back a fault t
 found in the design and mended, and names a test that catches it on the current RTL.
 There are two. m104 gives the DMA unit's weight read port an in-flight limit of
 ``AXI_MAX_BEATS`` (16), a beat count, where the burst count ``AXI_MAX_READS`` is meant
-(``.INFLIGHT`` on line 276 of ``rtl/bnp_dma.sv``). On the current RTL
-``rate_ref_int8_offset`` passes with this fault at 41,402 cycles a step, and
-``rate_gru`` and ``rate_gru_offset`` pass as well (known issue rate-offset-fault).
+(``.INFLIGHT`` on line 276 of ``rtl/bnp_dma.sv``). On the RTL before the group queue's
+reset gate, ``rate_ref_int8_offset`` passed with this fault at 41,402 cycles a step, and
+``rate_gru`` and ``rate_gru_offset`` passed as well (known issue rate-offset-fault).
 ``dma_pnr`` kills it, because its weight saturation phase, in which the weight stream
 alone offers, requires the weight reads in flight to peak at ``AXI_MAX_READS``, so m104
-names ``dma_pnr``. ``dv/mutants/run m104``, which ``MUTANTS=m104 make mutants`` runs,
-killed it in 44 s.
+names ``dma_pnr``. In the ``make ci`` run of Results, ``dma_pnr`` killed it in 34 s.
 
 m105 puts back the read arbitration that gave the weight stream every read that freed
 (``WGT_FIRST_READS`` replaced by ``AXI_MAX_READS`` in ``rtl/bnp_dma_issue.sv``, at the
 address channel and the window check alike, DR-26 in Design review). The DMA checker's
 assertion that the weight stream passes no waiting read above its share stops
-``dma_pnr``, so m105 names that test. ``dv/mutants/run m105`` killed it in 10 s.
+``dma_pnr``, so m105 names that test. In the ``make ci`` run of Results it was killed in
+8 s.
 
 Nineteen rows of the second set (m36 to m40, m43, m47, m49 to m53, m55, m56 and m61 to
 m65) name the unit test of their unit, the pnr-size one where there are two, in place
@@ -1535,9 +1537,9 @@ includes, and its bench is compiled in full. Top-level tests go first, one unmut
 run at a time so that the later ones take the design's files from the cache, and then
 the rows of the slowest tests first.
 
-The CI time row of Results gives the table's time in the timed ``make ci`` run, from a
-fresh clone with an empty cache. The mutation testing row gives the time and results of
-all 89 rows in a ``make ci`` run on three cores.
+The mutation testing row of Results gives the results and time of all 89 rows in the
+``make ci`` run of Results, which started from a fresh clone with an empty cache. That
+run took 4,085 of its 6,563 compiles from the cache.
 
 Results
 =======
@@ -1547,10 +1549,11 @@ its section, and "none stated" marks a figure that they set no target for. A fig
 marked "one-engine RTL" was measured on the RTL of a single row engine, before the
 second engine was added, and has not been measured again. A figure marked "before the
 page cut" was measured with two engines before the weight decoder's requests were cut at
-4 KB pages. Every other figure is from the timed ``make ci`` run on the current RTL (CI
-time, below), and its row names ``make ci`` with the test or target inside it that gave
-the figure, unless the row or its section names another run. A miss is marked as one in
-the result.
+4 KB pages, and one marked "before the group queue's reset gate" was measured before the
+group queues held their bank writes off in reset. Every other figure is from one
+``make ci`` run on the current RTL, described in the CI time row below, and its row
+names ``make ci`` with the test or target inside it that gave the figure, unless the row
+or its section names another run. A miss is marked as one in the result.
 
 Performance
 -----------
@@ -1642,18 +1645,19 @@ loads (DR-26 in Design review).
 960, 1,984 and 4,032 bytes past a 4 KB boundary, each under both read orders of the
 memory, 60 runs outside CI. It checks each generated case's placement and the read order
 the bench reports, and fails on a missed bound, a failed check or a missing figure. On
-the current RTL all 60 runs met their bounds, bit-exact, in 1,338 s with two simulations
-at a time. The worst figure of each kind was 40,710 cycles a step for ``rate_ref_int8``
-(4,032 bytes, oldest first), 37,536 for ``rate_ref_int4`` (704 bytes, random order),
-65,676 for ``rate_lstm_dense`` (64 bytes, random), 5,437 for ``rate_gru`` (4,032 bytes,
-random) and 2,049 for ``rate_fc`` (64 and 1,984 bytes, random). Each random-order run is
-one draw of the memory model's fixed-seed stream, every offset runs the same data, and
-only the start of the descriptor ring is placed (its slots follow 64 bytes apart).
+the RTL before the group queue's reset gate, all 60 runs met their bounds, bit-exact, in
+1,338 s with two simulations at a time. The worst figure of each kind was 40,710 cycles
+a step for ``rate_ref_int8`` (4,032 bytes, oldest first), 37,536 for ``rate_ref_int4``
+(704 bytes, random order), 65,676 for ``rate_lstm_dense`` (64 bytes, random), 5,437 for
+``rate_gru`` (4,032 bytes, random) and 2,049 for ``rate_fc`` (64 and 1,984 bytes,
+random). Each random-order run is one draw of the memory model's fixed-seed stream,
+every offset runs the same data, and only the start of the descriptor ring is placed
+(its slots follow 64 bytes apart).
 
 At 400 cycles of read latency, outside the targets' conditions, ``rate_ref_int8_offset``
-takes 42,726 cycles a step on the current RTL, with the decoder's 384 weight beats
-outstanding. The figure comes from a run of the test's simulation with
-``+rate_latency=400`` given by hand, which no make target passes.
+took 42,726 cycles a step on the RTL before the group queue's reset gate, with the
+decoder's 384 weight beats outstanding. The figure comes from a run of the test's
+simulation with ``+rate_latency=400`` given by hand, which no make target passes.
 
 .. list-table::
    :header-rows: 1
@@ -1685,10 +1689,10 @@ outstanding. The figure comes from a run of the test's simulation with
      - 2,789,696 bytes per step on the bus (2,593,024 read, 196,672 written), equal to
        the tenant's byte counters, against 2,789,376 by the token-bucket rule, so
        11.16 GB/s at 4,000 steps a second, under the port's 25.6 GB/s, which the test
-       checks (before the page cut, and the same on one engine)
+       checks
      - about 2.7 MB per batch layer-step, 10.7 GB/s of the port's 25.6 GB/s
        (Requirements, Sizing)
-     - ``make test-ref_step``
+     - ``make ci`` (test ``ref_step``)
    * - reads and writes outstanding at 250 to 300 cycles of latency, and the read port
        at 256 cycles, DMA unit test, pnr size
      - 32 reads and 16 writes reached and never exceeded, and 32 weight reads in the
@@ -1701,13 +1705,12 @@ outstanding. The figure comes from a run of the test's simulation with
      - ``make ci`` (test ``dma_pnr``)
    * - GRU rows of two, four and eight groups, pnr size, 16 frames of 192 rows, 64-cycle
        latency, doorbell to interrupt against array cycles charged
-     - 15,614 for 6,144, 21,863 for 12,288, 34,326 for 24,576 (one-engine RTL, with
-       the charge of one engine)
+     - 14,478 for 3,072, 16,163 for 6,144, 22,424 for 12,288
      - none stated
-     - ``make test-formats``
+     - ``make ci`` (test ``formats``)
    * - the same at full size (K = 32, 64, 128), 16 frames of 768 rows
-     - 84,902 for 49,152, 84,934 for 49,152, 115,717 for 98,304 (one-engine RTL,
-       likewise)
+     - 84,902 for 49,152, 84,934 for 49,152, 115,717 for 98,304 (one-engine RTL, with
+       the charge of one engine)
      - none stated
      - ``make test-full``
    * - GRU layer of 144 rows of four groups into the activation unit, full size
@@ -1740,7 +1743,8 @@ case had there.
      - target
      - measured by
    * - fair shares of four backlogged tenants 8:4:2:2 on a reduced model (2,112-cycle
-       steps on one engine), every 200,000-cycle window of 1,000,000 cycles after 100,000 of warm-up
+       steps on one engine), every 200,000-cycle window of 1,000,000 cycles after
+       100,000 of warm-up
      - worst error 1.1 points
      - each tenant's share within 3 points of its weight over every 200,000-cycle window
        after warm-up (Requirements, Use cases)
@@ -1769,18 +1773,18 @@ case had there.
        bit-identical to a run without it (Requirements, Use cases)
      - ``make test-isolation``
    * - waits of those two tenants, as steps of each other tenant in one wait
-     - Missed in the literal form. Tenant 6 (steps of up to 1,024 array cycles) waited through up to 2
-       steps of tenant 11 and 2 of the faulting tenant, tenant 11 through at most 1 of
-       each, and 21 waits saw more than one step of one other tenant. The test checks
-       the start-time fair queueing bound (see Isolation).
+     - Missed in the literal form. Tenant 6 (steps of up to 1,024 array cycles) waited
+       through up to 2 steps of tenant 11 and 2 of the faulting tenant, tenant 11
+       through at most 1 of each, and 21 waits saw more than one step of one other
+       tenant. The test checks the start-time fair queueing bound (see Isolation).
      - the others' waits keep the use-case-2 bound (Requirements, Use cases)
      - ``make test-isolation``
    * - tenants running at once
-     - 16, with 32 jobs of 2,112-cycle steps on one engine. The job of tenant 9 that reads weights in
-       tenant 4's window was the only error completion (status 2), the other 31 ended
-       OK and bit-exact, and every tenant's first step came after at most one step of
-       each other tenant (12 steps of others at most, counted from the read of its
-       layer descriptor).
+     - 16, with 32 jobs of 2,112-cycle steps on one engine. The job of tenant 9 that
+       reads weights in tenant 4's window was the only error completion (status 2), the
+       other 31 ended OK and bit-exact, and every tenant's first step came after at most
+       one step of each other tenant (12 steps of others at most, counted from the read
+       of its layer descriptor).
      - 16 tenants kept isolated (Requirements, first paragraph), a newcomer dispatched
        after at most one step per other tenant with work (Besra-NPU interface, Limits)
      - ``make test-sixteen_tenants``
@@ -1788,12 +1792,9 @@ case had there.
 Accuracy and formats
 --------------------
 
-Every figure in the table is of the one-engine RTL. On the current RTL, ``formats`` and
-``accuracy`` passed in the coverage build of the timed ``make ci`` run (Tests, proofs and
-CI). An earlier run of ``accuracy`` on two engines, before the group queues moved into
-macros, had both stacks at 100.0000% within 3 LSB and none beyond 8 (worst 2.17 LSB for
-the LSTM stack and 2.11 LSB for the GRU stack). ``accuracy_full`` has not run on the
-two-engine RTL. The activation function has not changed.
+The figures at the pnr size and those of the activation table are from the coverage
+build of the ``make ci`` run of Results. The full-size figures are of the one-engine
+RTL, and ``accuracy_full`` has not run on the two-engine RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1807,7 +1808,7 @@ two-engine RTL. The activation function has not changed.
      - worst error 1.0e-4 (sigmoid), 4.1e-4 (tanh)
      - within 2^-10 (9.8e-4) of NumPy over the full input range (Requirements, Use
        cases)
-     - ``make test-act_table``
+     - ``make ci`` (test ``act_table_pnr``)
    * - accuracy against onnxruntime, LSTM, projected-LSTM and FC stack, 100 frames of 8
        streams in two jobs, pnr size
      - 100.000% within 3 LSB, none beyond 8, worst 2.17 LSB (per layer 1.75, 1.72,
@@ -1815,12 +1816,12 @@ two-engine RTL. The activation function has not changed.
      - three layers over 100 steps against onnxruntime's LSTM and GRU operators with the
        dequantized weights, 99.9% of outputs within 3 output LSBs and none beyond 8
        (Requirements, Use cases)
-     - ``make accuracy``
+     - ``make ci`` (test ``accuracy``)
    * - accuracy, three GRU layers, likewise
      - 100.000% within 3 LSB, none beyond 8, worst 2.11 LSB (per layer 1.31, 1.70,
        2.11)
      - as above
-     - ``make accuracy``
+     - ``make ci`` (test ``accuracy``)
    * - accuracy, LSTM, projected-LSTM and FC stack, 100 frames of 64 streams, full size
      - 99.9999% within 3 LSB (2 of 2,048,000 beyond), none beyond 8, worst 3.19 LSB
        (per layer 3.19, 1.82, 2.20)
@@ -1835,7 +1836,7 @@ two-engine RTL. The activation function has not changed.
      - 16 of 16 cases bit-exact
      - directed tests of INT4, GRU, fully-connected layers, dense matrices, one-stream
        batches and one-frame jobs, each bit-exact (Requirements, Use cases)
-     - ``make test-formats``
+     - ``make ci`` (test ``formats``)
    * - the same cases at full size, less the 4,096-row FC layer
      - 15 of 15 cases bit-exact
      - as above
@@ -1867,11 +1868,12 @@ Tests, proofs and CI
      - each tested (Requirements, Verification)
      - ``make ci`` (tests ``corner`` and ``reset_writes``)
    * - ``make test`` suite, 25 unit and 49 top-level tests
-     - 74 passed and none failed in the coverage build of the timed ``make ci`` run on
-       the current RTL, ``accuracy`` included. ``merge_stall`` saw 12 waits of an
+     - 74 passed and none failed in the coverage build of the ``make ci`` run of
+       Results, ``accuracy`` included, in 2,776 s. ``merge_stall`` saw 12 waits of an
        engine at the merge for a column that the other engine owed while it took
-       groups, 6 of them on a unit of an older step (across a step boundary), the
-       longest 94 cycles.
+       groups. 6 were on a unit of the waiting column's own step (the longest 6
+       cycles), and 6 on a unit of an older step, across a step boundary (the longest
+       94 cycles).
      - self-checking tests that measure the stated targets (Requirements, Verification
        and sign-off)
      - ``make ci`` (``make coverage``)
@@ -1912,8 +1914,8 @@ Tests, proofs and CI
      - every unit at 97.9% of lines or more (opbuf lowest) and 95.5% of branches or
        more (sched lowest), 137 of 137 bins hit, and 3 ``default`` arms that the state
        encodings cannot reach excluded with ``coverage_off``, each with its reason in
-       the RTL, in the coverage run of the timed ``make ci`` on the current RTL. The
-       lines and branches not hit are listed with their reasons (see Coverage).
+       the RTL, in the coverage build of the ``make ci`` run of Results. The lines and
+       branches not hit are listed with their reasons (see Coverage).
      - 90% of the RTL's lines and branches, every exclusion with a reason, and the test
        plan's cover points (Requirements, Verification and sign-off)
      - ``make ci`` (``make coverage``)
@@ -1925,20 +1927,20 @@ Tests, proofs and CI
        engine proved at a depth of eight. The decoder half of K per row is not proved
        for two engines, because its two walk tasks over the group queues have not
        closed (see Proofs, listed as known issues), so K per row is not proved end to
-       end. In the ``make ci`` run on the current RTL, on three cores beside a layout,
-       the bounded task ``row_count_wdec_bmc`` found no counterexample within depth 10
-       in 670 s of its 1,200 s limit.
+       end. In the ``make ci`` run of Results, 27 tasks proved, 10 cover tasks reached
+       every cover statement, the two walk tasks timed out at 300 s as listed, and the
+       bounded task ``row_count_wdec_bmc`` found no counterexample within depth 10 in
+       391 s of its 1,200 s limit.
      - every row consumes exactly K nonzeros, no beat leaves its tenant's windows,
        scheduler wait is bounded, no step starts before its wavefront predecessors,
        proved at small sizes (Requirements, Verification)
      - ``make ci`` (``make formal-ci``)
    * - mutation testing, the table of 89 one-line faults
-     - A ``make ci`` run on the current RTL, on three cores beside a layout, ran all
-       89 rows with the proofs at the pnr size, and the table passed in 1,646 s. 79 were
-       killed (m104 and m105 by ``dma_pnr``), 8 proved equivalent (m08, m33, m42, m60,
-       m72, m84, m88 and m93), 1 waived as equivalent (m68), and m101 survived and is
-       listed as a known issue. That run passed as a whole in 3,666 s. The timed run
-       on two cores ran the 87 rows before m104.
+     - The ``make ci`` run of Results ran all 89 rows with the proofs at the pnr size,
+       and the table passed in 1,516 s. 79 were killed (m104 and m105 by ``dma_pnr``),
+       8 proved equivalent (m08, m33, m42, m60, m72, m84, m88 and m93) and 1 waived as
+       equivalent (m68). m101 survives ``job_fetch_pnr`` and is listed as a known
+       issue, and no other row survived.
      - every survivor gets a new test or is proved equivalent by eqy or mcy, at most two
        waived, each with a reason (Requirements, Verification and sign-off)
      - ``make ci`` (``make mutants`` with the proofs at the pnr size)
@@ -1955,12 +1957,15 @@ Tests, proofs and CI
        sign-off)
      - ``make gate``, ``make gate-rtl``
    * - CI time
-     - 8,070 s (134.5 minutes), passed. ``.ci/run`` ran on a fresh clone with an empty
-       HOME and an empty compiler cache, on two cores (``taskset -c 0,1``) while two
-       layout flows used the other cores. Lint and elaboration took 3 minutes, the
-       proofs 75 minutes on one core, the coverage suite ended at 86 minutes with the
-       proofs beside it, and the mutation table took 2,918 s after it. The run used
-       15,424 s of processor time, more than two cores give in 90 minutes. A miss.
+     - 4,408 s (73.5 minutes), passed. ``.ci/run`` ran on a fresh clone of the current
+       RTL with an empty HOME and an empty compiler cache, on two cores
+       (``taskset -c 0,1``) while layout flows and a full-size synthesis used the other
+       cores. Lint and elaboration ran first. The coverage suite then took 2,776 s with
+       the proofs beside it on one core, and the mutation table took 1,516 s. The run
+       recorded no time for lint and elaboration or for the proofs as a whole (the
+       proof tasks' own times are in Proofs), and processor time was not measured. It
+       is within the 90 minutes of the CI machine and misses the half hour that the
+       requirements aim at.
      - about half an hour, with coverage, formal and mutants added to lint, test and
        elab (Requirements, Verification and sign-off), and at most 90 minutes on the
        two-core CI machine
