@@ -1950,8 +1950,8 @@ Tests, proofs and CI
        reset and the memory image and completion record equal to the compressor's
        model, 1,442 cycles (1,206 from doorbell to interrupt) in 824 s of simulation
        beside other runs. The same bench on the RTL with the ``fakeregfile_64x64``
-       models (``make gate-rtl``) passed, 1,206 cycles from doorbell to interrupt
-       (before the page cut).
+       models (``make gate-rtl``) passed on the current RTL, 1,206 cycles from doorbell to
+       interrupt.
      - the synthesized netlist passes one top-level test and, started from X in Icarus,
        leaves reset with every control output known (Requirements, Verification and
        sign-off)
