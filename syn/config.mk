@@ -119,6 +119,14 @@ ifeq ($(BNP_UNIT),wdec_unpack)
 export CORE_UTILIZATION = 18
 endif
 
+# The weight decoder's macro placer puts its RAMs, unpack block and group queue blocks
+# along the die edges a few microns apart, and their pins need more room than such
+# channels give, so global routing overflows on M6 and M7 over the blocks. A 10 um
+# halo widens every channel to 20 um.
+ifeq ($(BNP_UNIT),wdec)
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # The activation unit's row inputs land beside its lanes, and their input and hold
 # buffers need more rows between a lane and the die edge than a 2 um halo leaves.
 ifeq ($(BNP_UNIT),act)
