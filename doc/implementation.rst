@@ -39,10 +39,12 @@ against the last runs.
        wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed, each
        meeting every check against the current constraints, with a worst setup WNS of
        +243.2 ps (wdec_unpack, WC), a worst hold WNS of +1.8 ps (wdec_queue, BC), and
-       no router DRC violation or unrouted net. wdec and dma not signed off on it (see
-       Results). Each unit ran as ``make pnr-UNIT`` and was timed again by
-       ``make pnr-report-UNIT`` where it ran under the earlier minimum delays, and
-       ``make pnr`` has not run as one.
+       no router DRC violation or unrouted net. The parents wdec and dma are not signed
+       off, because the global routing of wdec overflows and the second routing of dma
+       has not run in its current form (see Results), so the target is missed. Each
+       unit ran as ``make pnr-UNIT`` and was timed again by ``make pnr-report-UNIT``
+       where it ran under the earlier minimum delays, and ``make pnr`` has not run as
+       one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -445,11 +447,10 @@ current RTL, with the ports timed against the clock at the unit's own flops. opb
 contain, state, mac, host_if, sched, cell, act_lane and act were laid out under the
 earlier minimum port delays of 45 ps and -45 ps, and their figures come from
 ``make pnr-report-UNIT``, which timed each finished layout again against the current
-constraints. A unit is routed when every net
-is routed with no router DRC violation. The hold buffers are those the flow adds after
-synthesis, and for a unit routed twice also those added on the routed wires (see
-Constraints and the port timing model). Two or three units ran at a time, each with
-three threads.
+constraints. A unit is routed when every net is routed with no router DRC violation.
+The hold buffers are those the flow adds after synthesis, and for a unit routed twice
+also those added on the routed wires (see Constraints and the port timing model). Two
+or three units ran at a time, each with two or three threads.
 
 .. list-table:: Layout at the proof size, ``make pnr-UNIT`` and ``make pnr-report-UNIT``
    :header-rows: 1
@@ -544,7 +545,7 @@ three threads.
      - +90.8 / +1.8
      - 1,566, 37%
      - 4 fakeregfile_64x64 of 8.36 x 28.00 um
-     - 14 min, 2.7 GB
+     - 11 min, 2.7 GB, and 7 min, 3.0 GB for the second routing
    * - wdec_unpack
      - 10,645, 0
      - 3,138
@@ -553,7 +554,7 @@ three threads.
      - +96.3 / +24.4
      - 1,280, 21%
      -
-     - 16 min, 5.7 GB
+     - 19 min, 5.4 GB
    * - act_lane
      - 24,739, 0
      - 156
@@ -591,39 +592,24 @@ three threads.
      - 6 of 64 x 256
      - 22 min, 6.7 GB
 
-wdec_unpack was laid out directly under the current constraints, with its pins two
-tracks apart on a die of 18% utilization (``syn/config.mk``), because at one track apart
-neighbouring pins at the die edge left router DRC violations. job_fetch, wdec_queue,
-dma_wfeed and dma_wrport were laid out directly under the current constraints too. The
-fill step of job_fetch, which routed the nets of its two hold buffers again, took 18
-minutes at 13.3 GB. The units wdec and dma are not signed off on the current RTL and constraints. A
-layout of either parent needs the machine to itself and its blocks laid out in the same
-work folder first. The DMA parent's layout on the current RTL, after its blocks above,
-routed every net with no router DRC violation in 67 minutes at 22.0 GB with four
-threads, and left hold on the routed wires at +6.0 ps. That is below the 10 ps margin,
-so the fill step added 18 hold buffers (+10.1 ps) and routed their 36 nets again. The
-second routing still had 44 violations after three iterations when the kernel ended it
-for memory at 24.3 GB, more than the machine has, so no final layout or sign-off exists.
-The weight decoder's parent has not been laid out on the current RTL. The last layouts
-of wdec and dma were on the one-engine RTL with the earlier minimum delays (100 ps on
-inputs and -50 ps on outputs, which credited 50 ps of hold twice where two units meet),
-so the table below records them and signs off nothing of the current block. Each was
-routed with every check met by its own ``make pnr-UNIT``, and ``make pnr`` has never run
+job_fetch, wdec_unpack, wdec_queue, dma_wfeed and dma_wrport were laid out directly
+under the current constraints. Of the units in the table, only job_fetch and wdec_queue
+had hold below the margin on their routed wires, and both were laid out with the repair
+and the second routing in processes of their own. The others were laid out under the
+repair's earlier form, which ran in the fill cell step and, on a unit whose routed hold
+met the margin, only measured it and left the layout as it was.
+
+Neither parent is signed off. The weight decoder's parent (``make pnr-wdec``) stops in
+global routing with overflow, mostly on M6 and M5 over and beside its blocks: 10,851
+gcell overflows with the macro placer's own spacing at a 2 um halo, and 3,169 with the
+10 um halo that ``syn/config.mk`` now gives it, which spreads the RAMs and blocks apart
+by 20 um channels. Those are two attempts, and the miss is listed as a known issue. The
+DMA parent (``make pnr-dma``) routed every net with no router DRC violation in 67
+minutes at 22.0 GB with four threads and left hold at +6.0 ps on the routed wires, below
+the 10 ps margin. Its second routing then ran in the fill cell step beside the repair's
+timer and parasitics, and ran out of memory at 24.3 GB. The second routing now runs in
+a process of its own, which has not yet run on the DMA unit. ``make pnr`` has never run
 as one.
-
-.. list-table:: Earlier layouts, one-engine RTL and earlier minimum delays
-   :header-rows: 1
-
-   * - unit
-     - setup WNS, WC / BC (ps)
-     - hold WNS, WC / BC (ps)
-   * - wdec
-     - +221.5 / +977.2
-     - +67.5 / +5.2
-   * - dma
-     - +170.1 / +660.1
-     - +60.3 / +11.2
-
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
@@ -649,5 +635,5 @@ parameter. Moving the beat store into a module of its own would take the parent 
 about 18,000 cells.
 
 The parent places 4 RAMs of 256 x 256, 2 of 64 x 256, the unpack block and the two
-queue blocks. It has not been placed or routed, because at its size it needs the machine
-to itself after both blocks are laid out in the same work folder.
+queue blocks on a die of 320 um a side, and CTS adds about 2,500 hold buffers. Its
+global routing does not close (see Results).
