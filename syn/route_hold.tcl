@@ -20,9 +20,9 @@ set first $results/5_2_route_first.odb
 set repaired $results/5_2_hold.odb
 set clock_file $results/5_2_hold_clock.tcl
 
-# Extraction rewrites the wires it reads, and the router then no longer recognizes the
-# wiring it keeps. Before the second routing the unit is therefore extracted by a
-# second process from its file.
+# Extraction rewrites the wires it reads and drops the router's patch shapes, and the
+# router then no longer recognizes the wiring it keeps. So the unit is always extracted
+# by a process of its own from its file, and no step writes a unit it has extracted.
 proc routed_hold { odb } {
   set spef $::env(RESULTS_DIR)/5_2_hold.spef
   set script $::env(RESULTS_DIR)/5_2_hold_extract.tcl
