@@ -292,15 +292,18 @@ would need their memory on top of its own. The repair writes the unit with its n
 buffers and the guides of the nets it touched, the second routing replaces the flow's
 routing result with its own and keeps the first routing beside it, and the fill cell
 step then takes the result as the flow's own. Extraction in turn rewrites the wires it
-reads, after which the router no longer recognizes the wiring it is meant to keep, so
-each extraction runs in a further process on the unit's file. The router may still touch
-a kept net where it clears a violation next to a new buffer, so the step compares the
-wiring of every clock net before and after. ``syn/report --pnr`` prints the hold on the
-routed wires, after the repair and after the second routing, and the clock nets changed
-with their change in wire length. A unit whose second routing moves the clock shows it
-there, and the sign-off check of hold at both corners catches what it costs. In the
-weight decoder's layout on the one-engine RTL the second routing changed 0.18 um of wire
-on 16 of 362 clock nets.
+reads and drops the router's patch shapes (the final DEF of ``make pnr-wdec_queue`` has
+8,465 RECT shapes, and had 376 when the fill cell step extracted the unit before writing
+it), after which the router no longer recognizes the wiring it is meant to keep, so each
+extraction runs in a further process on the unit's file and no layout is written by a
+process that has extracted it. The router may still touch a kept net where it clears a
+violation next to a new buffer, so the step compares the wiring of every clock net
+before and after. ``syn/report --pnr`` prints the hold on the routed wires, after the
+repair and after the second routing, and the clock nets changed with their change in
+wire length. A unit whose second routing moves the clock shows it there, and the
+sign-off check of hold at both corners catches what it costs. In the weight decoder's
+layout on the one-engine RTL the second routing changed 0.18 um of wire on 16 of 362
+clock nets.
 
 Blocks of act, dma and wdec
 ---------------------------
