@@ -530,7 +530,7 @@ or three units ran at a time, each with two or three threads.
      - +26.2 / +10.8
      - 10,153, 36%
      - 4 of 64 x 256
-     - 46 min, 12.1 GB
+     - 41 min, 11.7 GB, and 30 min, 12.2 GB for the second routing
    * - cell
      - 34,744, 0
      - 1,018
