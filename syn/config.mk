@@ -122,7 +122,8 @@ endif
 # The weight decoder's macro placer puts its RAMs, unpack block and group queue blocks
 # along the die edges a few microns apart, and their pins need more room than such
 # channels give, so global routing overflows on M6 and M7 over the blocks. A 10 um
-# halo widens every channel to 20 um.
+# halo widens every channel to 20 um, which cuts the overflow to about a third but does
+# not clear it (Besra-NPU implementation, Results).
 ifeq ($(BNP_UNIT),wdec)
 export MACRO_PLACE_HALO = 10 10
 endif

@@ -55,11 +55,11 @@ AXI4-Lite ─►│ host_if  ├──►│ job_fetch ├──►│ sched ├
 
 The documents are in `doc/`. Besra-NPU interface specifies the ports, registers, memory
 formats and arithmetic, Besra-NPU architecture describes the units, and Design review
-keeps the faults found in the architecture and how each was mended. Besra-NPU verification describes how the block is
-tested, proved and measured, with every measured figure against its target. Besra-NPU
-implementation describes synthesis and layout, with the figures of each unit. Software
-sees the block through `sw/include/bnp_regs.h`, which the testbench also reads through
-DPI-C.
+keeps the faults found in the architecture and how each was mended. Besra-NPU
+verification describes how the block is tested, proved and measured, with every measured
+figure against its target. Besra-NPU implementation describes synthesis and layout, with
+the figures of each unit. Software sees the block through `sw/include/bnp_regs.h`, which
+the testbench also reads through DPI-C.
 
 ## Build and test
 
