@@ -40,8 +40,8 @@ against the last runs.
        meeting every check against the current constraints, with a worst setup WNS of
        +243.2 ps (wdec_unpack, WC), a worst hold WNS of +1.8 ps (wdec_queue, BC), and
        no router DRC violation or unrouted net. The parents wdec and dma are not signed
-       off, because the global routing of wdec overflows and the second routing of dma
-       has not run in its current form (see Results), so the target is missed. Each
+       off, because wdec has not been routed past global routing and the second routing
+       of dma has not run in its current form (see Results), so the target is missed. Each
        unit ran as ``make pnr-UNIT`` and was timed again by ``make pnr-report-UNIT``
        where it ran under the earlier minimum delays, and ``make pnr`` has not run as
        one.
@@ -602,17 +602,22 @@ and the second routing in processes of their own. The others were laid out under
 repair's earlier form, which ran in the fill cell step and, on a unit whose routed hold
 met the margin, only measured it and left the layout as it was.
 
-Neither parent is signed off. The weight decoder's parent (``make pnr-wdec``) stops in
-global routing with overflow, mostly on M6 and M5 over and beside its blocks: 10,851
-gcell overflows with the macro placer's own spacing at a 2 um halo, and 3,169 with the
-10 um halo that ``syn/config.mk`` now gives it, which spreads the RAMs and blocks apart
-by 20 um channels. Those are two attempts, and the miss is listed as a known issue. The
-DMA parent (``make pnr-dma``) routed every net with no router DRC violation in 67
-minutes at 22.0 GB with four threads and left hold at +6.0 ps on the routed wires, below
-the 10 ps margin. Its second routing then ran in the fill cell step beside the repair's
-timer and parasitics, and ran out of memory at 24.3 GB. The second routing now runs in
-a process of its own, which has not yet run on the DMA unit. ``make pnr`` has never run
-as one.
+Neither parent is signed off. The weight decoder's parent (``make pnr-wdec``) stopped in
+global routing with overflow, mostly on M6 and M5 over and beside its blocks, in two
+attempts: 10,851 gcell overflows with the macro placer's own spacing at a 2 um halo, and
+3,169 with a 10 um halo, which spread the RAMs and blocks apart by 20 um channels but
+left the unpack block against the die edge. Its RAMs and blocks are now placed by hand
+(``syn/wdec_macros.tcl``), with the unpack block in the middle and each RAM or block
+beside the edge of the unpack block that carries its pins. With that placement the
+flow's steps through global routing (the ``5_1_grt`` target of the flow, run with the
+config of ``make pnr-wdec``) end with no overflow on any layer and 613,430 um of global
+wire, against 1,067,859 um with the 10 um halo alone. Detailed routing and sign-off have
+not run on it, so the unit stays a miss, listed as a known issue. The DMA parent (``make
+pnr-dma``) routed every net with no router DRC violation in 67 minutes at 22.0 GB with
+four threads and left hold at +6.0 ps on the routed wires, below the 10 ps margin. Its
+second routing then ran in the fill cell step beside the repair's timer and parasitics,
+and ran out of memory at 24.3 GB. The second routing now runs in a process of its own,
+which has not yet run on the DMA unit. ``make pnr`` has never run as one.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
@@ -639,4 +644,4 @@ about 18,000 cells.
 
 The parent places 4 RAMs of 256 x 256, 2 of 64 x 256, the unpack block and the two
 queue blocks on a die of 320 um a side, and CTS adds about 2,500 hold buffers. Its
-global routing does not close (see Results).
+RAMs and blocks are placed by hand (see Results).

@@ -119,13 +119,15 @@ ifeq ($(BNP_UNIT),wdec_unpack)
 export CORE_UTILIZATION = 18
 endif
 
-# The weight decoder's macro placer puts its RAMs, unpack block and group queue blocks
-# along the die edges a few microns apart, and their pins need more room than such
-# channels give, so global routing overflows on M6 and M7 over the blocks. A 10 um
-# halo widens every channel to 20 um, which cuts the overflow to about a third but does
-# not clear it (Besra-NPU implementation, Results).
+# The weight decoder's macro placer puts the unpack block, which has pins on every
+# edge, against the die edge, where global routing cannot clear its pins. So its
+# RAMs and blocks are placed by hand, the unpack block in the middle.
 ifeq ($(BNP_UNIT),wdec)
+export MACRO_PLACEMENT_TCL = $(BNP_ROOT)/syn/wdec_macros.tcl
 export MACRO_PLACE_HALO = 10 10
+# Rows stop 6 um from a block, so that its pin wires spread out clear of cells.
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 6
 endif
 
 # The activation unit's row inputs land beside its lanes, and their input and hold
