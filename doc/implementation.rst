@@ -611,13 +611,16 @@ left the unpack block against the die edge. Its RAMs and blocks are now placed b
 beside the edge of the unpack block that carries its pins. With that placement the
 flow's steps through global routing (the ``5_1_grt`` target of the flow, run with the
 config of ``make pnr-wdec``) end with no overflow on any layer and 613,430 um of global
-wire, against 1,067,859 um with the 10 um halo alone. Detailed routing and sign-off have
-not run on it, so the unit stays a miss, listed as a known issue. The DMA parent (``make
-pnr-dma``) routed every net with no router DRC violation in 67 minutes at 22.0 GB with
-four threads and left hold at +6.0 ps on the routed wires, below the 10 ps margin. Its
-second routing then ran in the fill cell step beside the repair's timer and parasitics,
-and ran out of memory at 24.3 GB. The second routing now runs in a process of its own,
-which has not yet run on the DMA unit. ``make pnr`` has never run as one.
+wire, against 1,067,859 um with the 10 um halo alone. The timing on the global routes at
+the end of that step still misses setup at WC by 234 ps at the second group queue's push
+inputs (8 endpoints), and CTS had it 353 ps short under the 10 um halo alone. Detailed
+routing and sign-off have not run on it, so the unit stays a miss, listed as a known
+issue. The DMA parent (``make pnr-dma``) routed every net with no router DRC violation
+in 67 minutes at 22.0 GB with four threads and left hold at +6.0 ps on the routed wires,
+below the 10 ps margin. Its second routing then ran in the fill cell step beside the
+repair's timer and parasitics, and ran out of memory at 24.3 GB. The second routing now
+runs in a process of its own, which has not yet run on the DMA unit. ``make pnr`` has
+never run as one.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
