@@ -131,7 +131,7 @@ formats allow.
 | accuracy against onnxruntime | passed at the pnr size, and 99.9999% within 3 LSB and none beyond 8 at full size (release 1.0) | 99.9% within 3 LSB, none beyond 8 | `make accuracy`, `make test-full` |
 | gate-level run of the pnr-size netlist from unknown values | passed on the current RTL, every control output known after reset, memory image equal to the model, 1,206 cycles doorbell to interrupt | the synthesized netlist passes a test and leaves reset with every control output known | `make gate`, `make gate-rtl` |
 | full-size synthesis at 400 MHz | 4,388,361 cells and 180 RAM macros, setup met at WC before placement with +768.3 ps and no unconstrained endpoint | the full size synthesized and timed, failing paths fixed in the RTL | `make synth` |
-| layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +1.8 ps (wdec_queue, BC). A miss for the parents: wdec has reached global routing with no overflow under its hand placement but has not been routed further, and the second routing of dma after the hold repair on the routed wires has not run in its current form (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` where laid out under the earlier minimum delays |
+| layout at 400 MHz | on the current RTL, opbuf, contain, state, mac, host_if, sched, job_fetch, cell, wdec_unpack, wdec_queue, act_lane, act, dma_wfeed and dma_wrport routed and meeting every check against the current constraints, worst setup +243.2 ps (wdec_unpack, WC), worst hold +1.8 ps (wdec_queue, BC). A miss for the parents: wdec reaches global routing with no overflow under its hand placement, but misses setup there by 234 ps at WC and has not been routed further, and the second routing of dma after the hold repair on the routed wires has not run in its current form (Besra-NPU implementation, Results) | every unit routed with every check met | `make pnr-UNIT` for each unit, timed again by `make pnr-report-UNIT` where laid out under the earlier minimum delays |
 
 ## Known issues
 
