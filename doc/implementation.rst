@@ -40,11 +40,11 @@ against the last runs.
        meeting every check against the current constraints, with a worst setup WNS of
        +243.2 ps (wdec_unpack, WC), a worst hold WNS of +1.8 ps (wdec_queue, BC), and
        no router DRC violation or unrouted net. The parents wdec and dma are not signed
-       off, because wdec has not been routed past global routing and the second routing
-       of dma has not run in its current form (see Results), so the target is missed. Each
-       unit ran as ``make pnr-UNIT`` and was timed again by ``make pnr-report-UNIT``
-       where it ran under the earlier minimum delays, and ``make pnr`` has not run as
-       one.
+       off, because wdec has not been routed past global routing and the second
+       routing of dma has not run in its current form (see Results), so the target is
+       missed. Each unit ran as ``make pnr-UNIT`` and was timed again by ``make
+       pnr-report-UNIT`` where it ran under the earlier minimum delays, and ``make
+       pnr`` has not run as one.
      - every unit routed, no router DRC violation, no negative setup or hold slack at
        the slow and fast corners, at 2,500 ps with separate minimum and maximum delays
        on all ports (Requirements, Verification and sign-off)
@@ -612,15 +612,18 @@ beside the edge of the unpack block that carries its pins. With that placement t
 flow's steps through global routing (the ``5_1_grt`` target of the flow, run with the
 config of ``make pnr-wdec``) end with no overflow on any layer and 613,430 um of global
 wire, against 1,067,859 um with the 10 um halo alone. The timing on the global routes at
-the end of that step still misses setup at WC by 234 ps at the second group queue's push
-inputs (8 endpoints), and CTS had it 353 ps short under the 10 um halo alone. Detailed
-routing and sign-off have not run on it, so the unit stays a miss, listed as a known
-issue. The DMA parent (``make pnr-dma``) routed every net with no router DRC violation
-in 67 minutes at 22.0 GB with four threads and left hold at +6.0 ps on the routed wires,
-below the 10 ps margin. Its second routing then ran in the fill cell step beside the
-repair's timer and parasitics, and ran out of memory at 24.3 GB. The second routing now
-runs in a process of its own, which has not yet run on the DMA unit. ``make pnr`` has
-never run as one.
+the end of that step still misses setup at WC by 234 ps (8 endpoints) at the second
+group queue's push inputs. The worst path runs from the step kill tag at the unit's
+inputs through the unpack block's stop-to-push logic (505 ps in its timing model) into
+the queue's push input (848.6 ps of setup in its model), so two blocks' combinational
+depths meet in one cycle, and CTS had the unit 353 ps short under the 10 um halo alone.
+Detailed routing and sign-off have not run on it, so the unit stays a miss, listed as a
+known issue. The DMA parent (``make pnr-dma``) routed every net with no router DRC
+violation in 67 minutes at 22.0 GB with four threads and left hold at +6.0 ps on the
+routed wires, below the 10 ps margin. Its second routing then ran in the fill cell step
+beside the repair's timer and parasitics, and ran out of memory at 24.3 GB. The second
+routing now runs in a process of its own, which has not yet run on the DMA unit. ``make
+pnr`` has never run as one.
 
 The extracted parasitics must be read once for each corner (``read_spef -corner``). Read
 once for both, they give the second corner wrong cell delays. On the routed weight
